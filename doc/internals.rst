@@ -1,0 +1,181 @@
+Unit interfaces
+===============
+
+This guide gives the contract at every boundary inside ``pst_top``. Field
+layouts, encodings and widths are in ``rtl/include/pst_defs.vh``, and the
+coverage rules of every invalidation type are the functions of
+``rtl/include/pst_inv_match.vh``. The port names below are the ports of each
+unit as ``pst_top`` connects them. Every unit runs on ``clk`` and resets on
+``rst_n`` (active low, asynchronous), and every valid, ready, credit and
+acknowledge output is low while ``rst_n`` is low.
+
+TLB numbering
+-------------
+
+Core ``c`` owns ITLB ``2c`` and DTLB ``2c+1``. Its lookup ports are fetch
+``3c``, data 0 ``3c+1`` and data 1 ``3c+2``. The DTLB's port 0 is data 0.
+
+Packed records
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - record
+     - fields, low to high
+     - use
+   * - ``CTX``
+     - mode, VMID, tag ID (PCID in guest modes, ASID in host mode), stage-1
+       root page, stage-2 root page
+     - active context of a core, snapshot in every miss
+   * - ``MREQ``
+     - miss-queue ID, 4 KiB VPN, access type, user, core, ``CTX``
+     - L1 miss request; also the walk request, with the MSHR ID in the
+       miss-queue ID field and the core of the allocating request
+   * - ``SREQ``
+     - ``MREQ``, source TLB
+     - crossbar to slice
+   * - ``RREC``
+     - status, combined size, guest size, global, page number, permissions,
+       memory type, guest dirty, fault stage, fault level, cause, table-walk
+       flag, fault IPA, epoch
+     - walk results and fills
+   * - ``INVD``
+     - type, page, tag ID, VMID
+     - invalidation descriptor
+   * - ``RASE``
+     - class, core, address
+     - error event
+
+In an ``RREC`` the page number is the base of the combined page. The guest
+size is the stage-1 page size, which equals the combined size in host mode. In
+host mode and with stage 2 off, the guest dirty bit is set whenever write
+permission is set. For a stage-2 fault on the final access, the fault IPA
+carries the page number and the L1 inserts the request's offset bits. For a
+stage-2 fault on a table access, it carries the descriptor's IPA. The fault
+IPA is zero for stage-1 faults and errors. The tag ID of a host-mode context
+is the ASID, its VMID is zero and its stage-2 root is zero. The stage-1 root of
+a context is part of every non-global tag.
+
+L1 to crossbar
+--------------
+
+``mreq_valid`` and ``mreq_ready`` form a valid/ready handshake and the payload
+is held while valid is high and ready low. A miss-queue ID is used by at most
+one outstanding request of a TLB. Every accepted request gets exactly one
+fill with its miss-queue ID, unless reset intervenes.
+
+Crossbar to slice
+-----------------
+
+The crossbar picks the slice by an XOR fold of the 36-bit VPN into
+``log2(NUM_SLICES)`` bits (bit groups ``[1:0]``, ``[3:2]`` and so on for four
+slices). ``sreq_valid`` is a one-cycle transfer with no ready. The crossbar
+holds ``SLICE_INQ_DEPTH`` credits per slice, spends one per transfer, and
+the slice returns each with a one-cycle ``sreq_credit`` pulse when it frees
+an input-queue entry.
+
+Slice returns
+-------------
+
+A slice announces a return with ``ret_pre_valid`` (destination TLB and
+miss-queue ID) in cycle ``c`` and presents ``ret_valid`` with the same
+destination and ID and the record in cycle ``c+1``. A notice may be cancelled
+by leaving ``ret_valid`` low in ``c+1``. A slice asserts ``ret_pre_valid``
+only while it holds one of its ``XBAR_RET_CREDITS`` return credits, and the
+crossbar returns each with a ``ret_credit`` pulse. The crossbar accepts every
+announced return.
+
+Crossbar to L1
+--------------
+
+For each TLB, ``notice_valid`` with a miss-queue ID in cycle ``d`` is followed
+by ``fill_valid`` with the same ID in cycle ``d+1``, or by nothing if the
+notice was cancelled. A TLB receives at most one fill per cycle. Without
+contention a return announced by a slice in cycle ``c`` gives the notice in
+``c+1`` and the fill in ``c+2``. The L1 drops the ready of every port that
+will answer a waiter of that entry in cycle ``d``, so the fill's responses,
+driven from cycle ``d+2``, never meet a hit.
+
+Slice to walker
+---------------
+
+``wreq_valid`` and ``wreq_ready`` form a handshake per slice. The walker
+answers every accepted request exactly once on ``wrsp_valid`` (one-hot by
+slice) with the MSHR ID and the record. At most one response leaves per cycle,
+and the slice accepts it unconditionally.
+
+Walk caches
+-----------
+
+A lookup issued in cycle ``u`` (``s1_lk_valid`` or ``s2_lk_valid``) is
+answered by ``s1_rsp`` or ``s2_rsp`` in cycle ``u + PWC_LAT``. The S1WC
+answers with the deepest cached table pointer for the key. An entry of level
+``L`` holds the descriptor read at level ``L``, so a walk that hits it goes
+on at level ``L+1``. The stage-2 lookup answers from the NTLB and the S2WC
+together. A parity error in a hit entry gives a miss and clears the entry. A
+descriptor broadcast in cycle ``t`` is in effect for every lookup issued in
+cycle ``t+1`` or later. Fills are written one per cycle per structure under
+the epoch rule below.
+
+Walker to memory port
+---------------------
+
+A walk context has at most one read outstanding. ``rd_valid`` and ``rd_ready``
+form a handshake, and ``rd_rsp_valid`` returns the 64-bit descriptor with the
+context number and a poison flag, with no back-pressure. ``cancel_valid``
+names a context whose walk has ended early. The memory port then discards the
+response of that context's outstanding read, and the update engine abandons
+that context's pair without a response.
+
+Walker to update engine
+-----------------------
+
+The walker hands over one descriptor at a time per context (``ad_valid``,
+``ad_ready``): its address, the value the walk used, the bits to set and the
+format. The update engine answers each request once with a status: done,
+changed, retries exhausted, no exclusive support, poison, or aborted. It
+reads ``stale`` before it issues each exclusive read and each exclusive
+write, and answers aborted instead of issuing either for a stale context.
+
+Update engine to memory port
+----------------------------
+
+An exclusive read (``xrd``) allocates an AXI ID that stays with the context
+until the exclusive write's response (``xwr``) or a release (``xrel``). After
+every exclusive read response the update engine issues exactly one of the
+two.
+
+Shootdown broadcast
+-------------------
+
+A batch of ``N`` descriptors is broadcast in ``N`` consecutive cycles with
+``bc_valid``. ``bc_first`` marks the first, ``bc_last`` the last, and
+``bc_single`` is set on a batch of one. ``bc_epoch`` carries the batch's new
+epoch on every descriptor and ``epoch`` is the shootdown unit's current
+epoch. The L1s, the slices and the walk caches take the new epoch at the
+first descriptor. The walker takes it only after the last descriptor, so that
+no walk result carries the new epoch before the walker has matched every
+descriptor of the batch.
+
+Each agent pulses ``inv_ack`` exactly once per batch, in or after the cycle
+of ``bc_last``, once every descriptor of the batch is in effect there. The
+shootdown unit starts no batch before every acknowledgment of the previous
+one has arrived, and none while any ``old_fill`` is high. ``old_fill`` is
+high while a unit holds a fill of status translation whose epoch is older
+than its current epoch.
+
+Epoch rule
+----------
+
+A fill is accepted when ``pst_epoch_accept`` is true for its epoch, the
+receiver's current epoch, whether the last batch held one descriptor, and
+whether that descriptor covers the fill. A dropped translation is requested
+again by its requester. Faults and errors are never cached and are delivered
+whatever their epoch.
+
+Error events
+------------
+
+Each source pulses ``ras_valid`` with one ``RASE`` event per cycle at most.
+A unit that can raise two events in one cycle queues the second.
