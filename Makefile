@@ -1,0 +1,41 @@
+# Penstemon-TLB build and verification targets
+
+FULL_F := rtl/pst_full.f
+LAYOUT_PARAMS := -GNUM_CORES=2 -GNUM_SLICES=2
+BUILD := build
+
+.PHONY: all ci lint test elab model formal synth pnr mutants coverage clean
+
+all: ci
+
+ci: lint test elab
+
+lint:
+	scripts/lint.sh
+
+test:
+	scripts/run_tests.sh $(FILTER)
+
+elab:
+	scripts/elab.sh
+
+model:
+	model/run.sh
+
+formal:
+	scripts/formal.sh
+
+synth:
+	syn/synth.sh
+
+pnr:
+	syn/pnr.sh
+
+mutants:
+	python3 scripts/mutants.py run
+
+coverage:
+	scripts/coverage.sh
+
+clean:
+	rm -rf $(BUILD)

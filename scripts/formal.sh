@@ -1,0 +1,29 @@
+#!/usr/bin/env bash
+# Runs every SymbiYosys proof under formal/ and fails unless each one passes.
+set -uo pipefail
+cd "$(dirname "$0")/.."
+mkdir -p build/formal
+pass=0
+fail=0
+shopt -s nullglob
+proofs=(formal/*/*.sby)
+if [ ${#proofs[@]} -eq 0 ]; then
+  echo "formal: no proofs found"
+  exit 1
+fi
+for sby_file in "${proofs[@]}"; do
+  name=$(basename "$sby_file" .sby)
+  dir=$(dirname "$sby_file")
+  echo "== sby $sby_file"
+  if (cd "$dir" && timeout 1200 sby -f -d "../../build/formal/$name" "$(basename "$sby_file")") >"build/formal/$name.log" 2>&1 \
+      && grep -q "DONE (PASS" "build/formal/$name.log"; then
+    echo "PASS $name"
+    pass=$((pass + 1))
+  else
+    echo "FAIL $name (log build/formal/$name.log)"
+    tail -5 "build/formal/$name.log"
+    fail=$((fail + 1))
+  fi
+done
+echo "$pass passed, $fail failed"
+[ $fail -eq 0 ]
