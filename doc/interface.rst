@@ -1,0 +1,1521 @@
+Penstemon-TLB interface specification
+=====================================
+
+Penstemon-TLB (``pst_top``) translates the virtual addresses of up to eight
+cores into host physical addresses. Each core has three lookup ports and one
+invalidation port. Translations come from per-core L1 TLBs, a shared L2 TLB
+and a pool of nested page-table walkers, which read guest and host tables in
+memory through one AXI4 master and set accessed, dirty and access-flag bits
+with exclusive read and write pairs. Software programs the per-core contexts
+and the error reporting through an APB4 slave.
+
+This document specifies everything you can observe at the ports and
+registers of ``pst_top``. The encodings quoted here are the localparams of
+``rtl/include/pst_defs.vh``, the register offsets are those of
+``rtl/include/pst_csr_map.vh``, and the invalidation coverage is the set of
+functions in ``rtl/include/pst_inv_match.vh``. The microarchitecture is
+described in ``doc/architecture.rst``.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 12 56
+
+   * - Parameter
+     - Full build
+     - Layout build
+     - Meaning
+   * - ``NUM_CORES``
+     - 8
+     - 2
+     - Cores, each with three lookup ports and one invalidation port
+   * - ``NUM_SLICES``
+     - 4
+     - 2
+     - L2 TLB slices (a power of two)
+   * - ``NUM_WALKERS``
+     - 8
+     - 8
+     - Walk contexts that run concurrently
+
+The layout build is the same RTL elaborated with ``NUM_CORES=2`` and
+``NUM_SLICES=2``, and ``make pnr`` places and routes it. In the tables below
+``NUM_PORTS`` is ``3 x NUM_CORES``.
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. A transfer on a valid/ready port takes
+place in a cycle in which valid and ready are both high, and cycle numbers in
+this document count that handshake cycle as cycle 0.
+
+Clock and reset
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 8 64
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - The only clock of the block (450 MHz target on ASAP7)
+   * - ``rst_n``
+     - in
+     - 1
+     - Active-low reset. It may be asserted asynchronously and must be
+       released synchronously to ``clk``.
+
+Lookup ports
+~~~~~~~~~~~~
+
+Core ``c`` owns three lookup ports: fetch at port ``3c``, data 0 at ``3c+1``
+and data 1 at ``3c+2``. Each lookup signal is a flat bus that holds one field
+per port, and the field of port ``p`` for a signal of width ``W`` is
+``[p*W +: W]``. For example, the VA of core 2's data 1 port (port 8) is
+``lk_req_va[431:384]``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``lk_req_valid``
+     - in
+     - 1 per port
+     - Lookup request valid
+   * - ``lk_req_ready``
+     - out
+     - 1 per port
+     - The port can accept a request
+   * - ``lk_req_id``
+     - in
+     - 4 per port
+     - Request ID, returned with the response
+   * - ``lk_req_va``
+     - in
+     - 48 per port
+     - Virtual address (the guest VA in the guest modes)
+   * - ``lk_req_write``
+     - in
+     - 1 per port
+     - 1 for a store, 0 for a load. Ignored on a fetch port, which always
+       performs a fetch.
+   * - ``lk_req_user``
+     - in
+     - 1 per port
+     - 1 for user privilege, 0 for supervisor
+   * - ``lk_rsp_valid``
+     - out
+     - 1 per port
+     - Response valid, one cycle per response
+   * - ``lk_rsp_id``
+     - out
+     - 4 per port
+     - ID of the request answered
+   * - ``lk_rsp_status``
+     - out
+     - 2 per port
+     - ``STATUS_OK`` (0), ``STATUS_FAULT`` (1) or ``STATUS_ERROR`` (2)
+   * - ``lk_rsp_pa``
+     - out
+     - 48 per port
+     - Host physical address of the access
+   * - ``lk_rsp_size``
+     - out
+     - 2 per port
+     - Page size of the translation: ``SIZE_4K`` (0), ``SIZE_2M`` (1),
+       ``SIZE_1G`` (2)
+   * - ``lk_rsp_memtype``
+     - out
+     - 3 per port
+     - Memory type (see `Memory types`_)
+   * - ``lk_rsp_perm``
+     - out
+     - 4 per port
+     - Permissions of the translation, bit 0 read, bit 1 write, bit 2
+       execute, bit 3 user
+   * - ``lk_rsp_fault_stage``
+     - out
+     - 1 per port
+     - Fault stage, 0 for stage 1, 1 for stage 2
+   * - ``lk_rsp_fault_level``
+     - out
+     - 2 per port
+     - Table level of the failing descriptor (0 is the root)
+   * - ``lk_rsp_fault_cause``
+     - out
+     - 4 per port
+     - Fault or error cause (see `Causes`_)
+   * - ``lk_rsp_fault_table``
+     - out
+     - 1 per port
+     - Set for a stage-2 fault on a guest table access
+   * - ``lk_rsp_fault_gva``
+     - out
+     - 48 per port
+     - VA of the request
+   * - ``lk_rsp_fault_ipa``
+     - out
+     - 48 per port
+     - IPA of a stage-2 fault
+
+The translation fields (``pa``, ``size``, ``memtype`` and ``perm``) carry
+meaning only with status OK, and the fault fields only with status FAULT or
+ERROR.
+
+Invalidation ports
+~~~~~~~~~~~~~~~~~~
+
+Core ``c`` owns invalidation port ``c``, and each field of it sits at
+``[c*W +: W]``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``inv_req_valid``
+     - in
+     - 1 per core
+     - Invalidation command valid
+   * - ``inv_req_ready``
+     - out
+     - 1 per core
+     - The port can accept a command
+   * - ``inv_req_type``
+     - in
+     - 4 per core
+     - Invalidation type (see `Invalidation types`_)
+   * - ``inv_req_addr``
+     - in
+     - 48 per core
+     - VA for the by-VA types, IPA for the stage-2 by-IPA type. Only bits
+       47:12 are used.
+   * - ``inv_req_tagid``
+     - in
+     - 12 per core
+     - PCID for the guest types, ASID for the host types
+   * - ``inv_req_vmid``
+     - in
+     - 16 per core
+     - VMID for the guest and stage-2 types
+   * - ``inv_done``
+     - out
+     - 1 per core
+     - One-cycle completion pulse
+
+APB4 slave
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``apb_psel``
+     - in
+     - 1
+     - Select
+   * - ``apb_penable``
+     - in
+     - 1
+     - Access phase
+   * - ``apb_pwrite``
+     - in
+     - 1
+     - 1 for a write
+   * - ``apb_paddr``
+     - in
+     - 12
+     - Byte address
+   * - ``apb_pwdata``
+     - in
+     - 32
+     - Write data
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - Write strobes, which must be ``4'hF`` on a write
+   * - ``apb_pprot``
+     - in
+     - 3
+     - Protection. Bit 0 must be 1 (privileged). Bits 1 and 2 are ignored.
+   * - ``apb_prdata``
+     - out
+     - 32
+     - Read data, valid in the access phase of a read without error
+   * - ``apb_pready``
+     - out
+     - 1
+     - High in each access phase outside reset, so a transfer takes two
+       cycles
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - Error response, valid in the access phase (see `Register errors`_)
+
+AXI4 master
+~~~~~~~~~~~
+
+The block reads 8-byte descriptors and writes them back only by exclusive
+pairs. It drives the constant values given in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Port
+     - Dir
+     - Width
+     - Value or description
+   * - ``m_axi_arid``
+     - out
+     - 4
+     - Read ID, one of 16
+   * - ``m_axi_araddr``
+     - out
+     - 48
+     - Descriptor address, 8-byte aligned
+   * - ``m_axi_arlen``
+     - out
+     - 8
+     - 0 (one beat)
+   * - ``m_axi_arsize``
+     - out
+     - 3
+     - 3 (8 bytes)
+   * - ``m_axi_arburst``
+     - out
+     - 2
+     - 1 (INCR)
+   * - ``m_axi_arlock``
+     - out
+     - 1
+     - 1 for the exclusive read of an update pair, 0 for a walk read
+   * - ``m_axi_arcache``
+     - out
+     - 4
+     - ``4'b0011`` (normal, non-cacheable, bufferable)
+   * - ``m_axi_arprot``
+     - out
+     - 3
+     - ``3'b001`` (privileged, secure, data)
+   * - ``m_axi_arvalid``
+     - out
+     - 1
+     - Read address valid
+   * - ``m_axi_arready``
+     - in
+     - 1
+     - Read address ready
+   * - ``m_axi_rid``
+     - in
+     - 4
+     - Read data ID
+   * - ``m_axi_rdata``
+     - in
+     - 128
+     - Read data. The descriptor is taken from bits 63:0 when address bit
+       3 is 0 and from bits 127:64 when it is 1.
+   * - ``m_axi_rresp``
+     - in
+     - 2
+     - Read response (see `Memory responses`_)
+   * - ``m_axi_rlast``
+     - in
+     - 1
+     - Must be 1, because each read is a single beat
+   * - ``m_axi_rvalid``
+     - in
+     - 1
+     - Read data valid
+   * - ``m_axi_rready``
+     - out
+     - 1
+     - Read data ready
+   * - ``m_axi_awid``
+     - out
+     - 4
+     - The ID of the pair's exclusive read
+   * - ``m_axi_awaddr``
+     - out
+     - 48
+     - The address of the pair's exclusive read
+   * - ``m_axi_awlen``
+     - out
+     - 8
+     - 0
+   * - ``m_axi_awsize``
+     - out
+     - 3
+     - 3
+   * - ``m_axi_awburst``
+     - out
+     - 2
+     - 1 (INCR)
+   * - ``m_axi_awlock``
+     - out
+     - 1
+     - 1, because all writes are exclusive
+   * - ``m_axi_awcache``
+     - out
+     - 4
+     - ``4'b0011``
+   * - ``m_axi_awprot``
+     - out
+     - 3
+     - ``3'b001``
+   * - ``m_axi_awvalid``
+     - out
+     - 1
+     - Write address valid
+   * - ``m_axi_awready``
+     - in
+     - 1
+     - Write address ready
+   * - ``m_axi_wdata``
+     - out
+     - 128
+     - The descriptor in the lane selected by address bit 3. The other
+       lane carries no meaning.
+   * - ``m_axi_wstrb``
+     - out
+     - 16
+     - ``16'h00FF`` when address bit 3 is 0, ``16'hFF00`` when it is 1
+   * - ``m_axi_wlast``
+     - out
+     - 1
+     - 1
+   * - ``m_axi_wvalid``
+     - out
+     - 1
+     - Write data valid
+   * - ``m_axi_wready``
+     - in
+     - 1
+     - Write data ready
+   * - ``m_axi_bid``
+     - in
+     - 4
+     - Write response ID
+   * - ``m_axi_bresp``
+     - in
+     - 2
+     - Write response (see `Memory responses`_)
+   * - ``m_axi_bvalid``
+     - in
+     - 1
+     - Write response valid
+   * - ``m_axi_bready``
+     - out
+     - 1
+     - Write response ready
+
+Interrupt
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``err_irq``
+     - out
+     - 1
+     - Level interrupt, the OR over classes of ``IRQ_STATUS`` AND
+       ``IRQ_ENABLE``. It is driven from a flop, so it follows the two
+       registers one cycle later.
+
+Contexts
+--------
+
+Each core has a mode and a set of context registers (see `Registers`_). The
+mode selects the table formats and which registers form the core's active
+context.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 40 12 22
+
+   * - Mode
+     - Name
+     - Translation
+     - Tag ID
+     - Roots used
+   * - 0
+     - host native
+     - One stage in the host format
+     - ASID
+     - host root (VMID and stage-2 root read as 0)
+   * - 1
+     - guest nested
+     - x86-64 guest tables, then stage 2 in the host format under the VMID
+     - PCID
+     - guest root (an IPA), stage-2 root
+   * - 2
+     - guest, stage 2 off
+     - x86-64 guest tables only, with each IPA used as the PA
+     - PCID
+     - guest root (a PA)
+   * - 3
+     - reserved
+     - Cannot be written
+     -
+     -
+
+A lookup uses the context that is active in the cycle it is accepted, and
+that snapshot stays with the request until it is answered, through any walk it
+causes. A context write never affects a request that was accepted before the
+write took effect (see `Mode write and commit`_).
+
+Each cached translation is tagged with its mode, VMID, tag ID, stage-1 root
+page, global flag and VPN at the entry's page size. A lookup hits an entry
+only if the mode and VMID are equal, and for a non-global entry the tag ID and
+the stage-1 root page must be equal too. A global entry matches any tag ID and
+any root. Two processes that share one PCID under one VMID but use different
+roots therefore never see each other's non-global translations, on one core
+or on two.
+
+Lookups
+-------
+
+Handshake and ordering
+~~~~~~~~~~~~~~~~~~~~~~
+
+A request is accepted in a cycle in which ``lk_req_valid`` and
+``lk_req_ready`` are both high. You must hold the request fields stable while
+valid is high and ready is low. You must not reuse an ID on a port while a
+request with that ID is outstanding there, and you can have up to 16
+requests outstanding per port.
+
+Every accepted request gets exactly one response on its own port. A response
+is a single cycle of ``lk_rsp_valid`` and is never back-pressured, so the
+requester must always take it. Responses to different IDs return in any
+order. A port drops ready when it cannot accept a request, for example when
+its pending misses fill the port's resources or when it frees a response
+slot for a miss that is about to be answered.
+
+Access check
+~~~~~~~~~~~~
+
+A fetch needs execute permission, a load read permission and a store write
+permission, and a user access also needs the user bit. A supervisor access
+may use user pages (there is no SMEP or SMAP) and a supervisor store obeys
+write permission (CR0.WP is set).
+
+A lookup that hits an L1 entry and passes the access check is answered in
+cycle 2. A hit that fails the access check, or a store that hits an entry
+whose guest dirty bit was clear when the entry was filled, is handled as a
+miss and causes a walk. A fault therefore always comes from a walk that applied
+the checks of `Walk checks and fault order`_ to the current tables.
+
+Response
+~~~~~~~~
+
+A translation returns ``lk_rsp_pa`` as the combined page base ORed with the
+VA's offset within a page of the combined size (``lk_rsp_size``). The
+permissions and memory type are those of the combined entry (see
+`Combining the stages`_).
+
+Each response is the result of the request's own VA, access type and
+privilege. Requests to one page are merged inside the block, and a request
+whose own check fails against a merged result is walked again as its own
+miss, so merging changes only the latency of a response, never its content.
+
+Translation formats
+-------------------
+
+Both formats have four levels, numbered 0 (the root) to 3. Each level
+indexes nine address bits: level 0 bits 47:39, level 1 bits 38:30, level 2
+bits 29:21 and level 3 bits 20:12. A descriptor is 64 bits, and its address is
+the table base plus eight times the index. The root registers hold bits 47:12
+of the root table address.
+
+Guest format
+~~~~~~~~~~~~
+
+Guest tables follow x86-64 four-level paging with NX enabled and PCIDs taken
+from the PCID register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 66
+
+   * - Bits
+     - Name
+     - Use
+   * - 0
+     - P
+     - Present. When it is 0 all other bits are ignored.
+   * - 1
+     - R/W
+     - Writable, ANDed over all levels of the walk
+   * - 2
+     - U/S
+     - User, ANDed over all levels of the walk
+   * - 3
+     - PWT
+     - Write-through, leaf only
+   * - 4
+     - PCD
+     - Cache disable, leaf only
+   * - 5
+     - A
+     - Accessed, set by the block
+   * - 6
+     - D
+     - Dirty, leaf only, set by the block
+   * - 7
+     - PS
+     - Page size at levels 1 and 2. PAT at level 3, ignored.
+   * - 8
+     - G
+     - Global, leaf only
+   * - 11:9
+     - ignored
+     -
+   * - 12
+     - PAT
+     - In a 2 MiB or 1 GiB leaf, ignored
+   * - 47:12
+     - address
+     - Next table, or page base at the leaf's size
+   * - 51:48
+     - reserved
+     - Must be 0 in a present entry
+   * - 62:52
+     - ignored
+     -
+   * - 63
+     - NX
+     - No execute, ORed over all levels of the walk
+
+A leaf is an entry with PS set at level 1 (1 GiB page) or level 2 (2 MiB
+page), or any present entry at level 3 (4 KiB page). The following give
+cause ``RESERVED``: bits 51:48 set in any present entry, PS set at level 0,
+bits 29:13 set in a 1 GiB leaf and bits 20:13 set in a 2 MiB leaf.
+
+The permissions of a guest leaf are read always, write equal to the AND of
+R/W over all levels, user equal to the AND of U/S over all levels, and
+execute equal to the inverse of the OR of NX over all levels. The memory type
+is UC when the leaf's PCD is set, else WT when its PWT is set, else WB, and
+the PAT bits are ignored.
+
+Host format
+~~~~~~~~~~~
+
+Host tables serve stage 1 in host native mode and stage 2 in guest nested
+mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 66
+
+   * - Bits
+     - Name
+     - Use
+   * - 0
+     - valid
+     - When it is 0 all other bits are ignored
+   * - 1
+     - table/page
+     - At levels 0 to 2, 1 is a table and 0 a block. At level 3, 1 is a
+       page. See below for the reserved cases.
+   * - 2
+     - R
+     - Read, leaf only
+   * - 3
+     - W
+     - Write, leaf only
+   * - 4
+     - X
+     - Execute, leaf only
+   * - 5
+     - U
+     - User, leaf only, stage 1 only (ignored in stage 2)
+   * - 6
+     - G
+     - Global, leaf only, stage 1 only (ignored in stage 2)
+   * - 9:7
+     - memory type
+     - Leaf only. 0 device, 1 UC, 2 WC, 3 WT, 4 WB.
+   * - 10
+     - AF
+     - Access flag, leaf only, set by the block
+   * - 11
+     - reserved
+     - Must be 0
+   * - 47:12
+     - address
+     - Next table, or output address at the leaf's size
+   * - 63:48
+     - reserved
+     - Must be 0
+
+Bits 2 to 10 are ignored in a table descriptor. A block at level 1 maps
+1 GiB and a block at level 2 maps 2 MiB. The following give cause
+``RESERVED`` in a valid descriptor: bit 1 clear at level 0 or level 3, bit 11
+set, any of bits 63:48 set, a leaf memory type of 5 to 7, output-address bits
+29:12 set in a level-1 block and bits 20:12 set in a level-2 block. A clear
+access flag is never a fault.
+
+Memory types
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Code
+     - Name
+     - Note
+   * - 0
+     - ``MT_DEVICE``
+     - Most restrictive
+   * - 1
+     - ``MT_UC``
+     -
+   * - 2
+     - ``MT_WC``
+     -
+   * - 3
+     - ``MT_WT``
+     -
+   * - 4
+     - ``MT_WB``
+     - Least restrictive
+
+Nested walks
+~~~~~~~~~~~~
+
+In guest nested mode the guest root and each guest table pointer are IPAs.
+Each is translated through stage 2 from the stage-2 root before the guest
+descriptor is read, and the leaf's IPA (the guest page base plus the VA's
+offset within the guest page) is translated last. With stage 2 off, guest
+addresses are used as PAs and no stage-2 check applies.
+
+A guest table read needs stage-2 read permission on the table page. Setting A
+or D in a guest descriptor needs stage-2 write permission on its table page,
+and that is checked before any update of the attempt is written.
+
+Walk checks and fault order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A walk applies its checks in this order and reports the first that fails.
+
+#. For each guest level, the stage-2 translation of the table page: at each
+   stage-2 level ``NOT_PRESENT`` then ``RESERVED``, and at the stage-2 leaf
+   ``PERM_READ``. These are stage-2 faults with the table flag set.
+#. The guest descriptor of that level: ``NOT_PRESENT``, then ``RESERVED``.
+#. At the guest leaf: ``PERM_USER``, then ``PERM_WRITE`` for a store,
+   ``PERM_EXEC`` for a fetch or ``PERM_READ`` for a load. These are stage-1
+   faults.
+#. The stage-2 walk of the final IPA (``NOT_PRESENT`` then ``RESERVED`` at
+   each level), then its permission check against the access: ``PERM_READ``,
+   ``PERM_WRITE`` or ``PERM_EXEC``. The user bit is not checked in stage 2.
+#. The update-permission check. A guest descriptor that needs A or D set on
+   a table page without stage-2 write permission gives ``PERM_WRITE`` in
+   stage 2 with the table flag set, the IPA of that guest descriptor and the
+   level of the stage-2 leaf that maps its table page.
+#. The updates (see `Accessed, dirty and access-flag updates`_).
+
+A stage-1 fault therefore always takes priority over a stage-2 fault of the
+final IPA. A host native walk applies steps 2, 3 and 6 to host descriptors,
+and a walk with stage 2 off applies the same steps to guest descriptors.
+
+Combining the stages
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 32 28
+
+   * - Field
+     - Host native
+     - Guest nested
+     - Stage 2 off
+   * - size
+     - host leaf size
+     - smaller of the guest and stage-2 sizes
+     - guest leaf size
+   * - PA
+     - host leaf output
+     - stage-2 translation of the IPA
+     - the IPA
+   * - read
+     - host R
+     - stage-2 R
+     - 1
+   * - write
+     - host W
+     - guest write AND stage-2 W
+     - guest write
+   * - execute
+     - host X
+     - guest execute AND stage-2 X
+     - guest execute
+   * - user
+     - host U
+     - guest user
+     - guest user
+   * - memory type
+     - host memory type
+     - the more restrictive (smaller code) of the two
+     - guest memory type
+   * - global
+     - host G
+     - guest G
+     - guest G
+   * - dirty
+     - equal to write
+     - guest D at fill
+     - guest D at fill
+
+A combined entry also records the guest page size beside the combined size,
+and a guest by-VA invalidation removes every fragment of a large guest page
+that is backed by smaller stage-2 pages.
+
+Faults and errors
+-----------------
+
+Fault record
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Field
+     - Value
+   * - stage
+     - 0 for stage 1 (the guest, or the host tables in host native mode), 1
+       for stage 2
+   * - level
+     - Level of the descriptor whose check failed. For a stage-2 fault it is
+       the stage-2 level.
+   * - cause
+     - See `Causes`_
+   * - table
+     - 1 for a stage-2 fault on a guest table access or on the
+       update-permission check, else 0
+   * - gva
+     - The full VA of the request
+   * - ipa
+     - For a stage-2 fault on the final access, the IPA of the access (page
+       plus the VA's offset). For a stage-2 fault with the table flag set,
+       the IPA of the guest descriptor. Zero otherwise.
+
+An error record has stage 0, level 0, table flag 0, IPA 0 and gva equal to
+the request's VA.
+
+Causes
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 10 62
+
+   * - Code
+     - Cause
+     - Status
+     - Raised when
+   * - 0
+     - ``CAUSE_NONE``
+     - OK
+     - The lookup returned a translation
+   * - 1
+     - ``CAUSE_NOT_PRESENT``
+     - FAULT
+     - A guest descriptor with P clear or a host descriptor with valid clear
+       was read
+   * - 2
+     - ``CAUSE_RESERVED``
+     - FAULT
+     - A present descriptor has a reserved bit or encoding set (see the
+       format sections)
+   * - 3
+     - ``CAUSE_PERM_READ``
+     - FAULT
+     - A load found no read permission at the host or stage-2 leaf, or a
+       guest table page has no stage-2 read permission
+   * - 4
+     - ``CAUSE_PERM_WRITE``
+     - FAULT
+     - A store found no write permission in stage 1 or stage 2, or the
+       update-permission check failed
+   * - 5
+     - ``CAUSE_PERM_EXEC``
+     - FAULT
+     - A fetch found no execute permission in stage 1 or stage 2
+   * - 6
+     - ``CAUSE_PERM_USER``
+     - FAULT
+     - A user access reached a stage-1 leaf whose user permission is clear
+   * - 8
+     - ``CAUSE_BUS_ERROR``
+     - ERROR
+     - A walk read or an exclusive access of the walk got SLVERR or DECERR
+   * - 9
+     - ``CAUSE_TIMEOUT``
+     - ERROR
+     - The walk ran for ``WALK_TIMEOUT`` cycles (see `Walk timeout`_)
+   * - 10
+     - ``CAUSE_RETRY``
+     - ERROR
+     - One update pair lost exclusivity ``RETRY_LIMIT`` times in a row after
+       its first try
+   * - 11
+     - ``CAUSE_NO_EXCL``
+     - ERROR
+     - An exclusive read was answered OKAY instead of EXOKAY
+
+Codes 7 and 12 to 15 are never returned. Faults and errors are never cached,
+so a later lookup of the same page walks again. A walk that ends in an error
+caches nothing and returns nothing it read.
+
+Accessed, dirty and access-flag updates
+---------------------------------------
+
+A walk can take several attempts. An attempt reads the descriptors it needs,
+applies the checks of `Walk checks and fault order`_, and writes nothing if
+it finds a fault. An attempt that finds no fault makes one exclusive pair for
+each descriptor in its update list, in this order:
+
+#. The access flag of every host leaf the attempt read whose AF is clear.
+   In host native mode that is the host leaf, and in guest nested mode each
+   stage-2 leaf read, including those that map guest table pages. The order
+   among these is free.
+#. The A bit of each guest descriptor the attempt read whose A is clear,
+   from the root down to the leaf.
+#. The D bit of the guest leaf, for a store whose leaf D is clear.
+
+A pair is an exclusive read of the descriptor, a compare with the value the
+attempt used (ignoring A and D in a guest descriptor, AF in a host
+descriptor), and an exclusive write of the value just read with the bit set.
+The block never clears a bit and never writes a descriptor in any other way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Event during a pair
+     - Outcome
+   * - Exclusive read answered EXOKAY and the compare matches
+     - The exclusive write is issued
+   * - Exclusive write answered EXOKAY
+     - The pair is done, and the next pair starts
+   * - Exclusive write answered OKAY (exclusivity lost)
+     - The pair is tried again. After ``RETRY_LIMIT`` further losses the
+       walk ends with error ``RETRY``.
+   * - The compare does not match (the table was edited)
+     - No write is issued, and the walk starts a new attempt from the root
+   * - Exclusive read answered OKAY
+     - No write is issued, and the walk ends with error ``NO_EXCL``
+   * - SLVERR or DECERR on the read or the write
+     - The walk ends with error ``BUS_ERROR``
+   * - The walk is made stale by an invalidation
+     - No further exclusive read or write is issued, and the walk starts a
+       new attempt from the root at once
+
+A walk returns a translation, and fills any cache, only after all pairs of
+its attempt have succeeded. Bits set by the completed pairs of an attempt that
+is later restarted stay set, and the new attempt does not set them again
+because it reads them as set.
+
+Because D is written last, a D bit is set only by an attempt whose
+other pairs all succeeded. The only way D can be set while the request that caused
+it gets a fault is a race between the final pair and an invalidation: the
+final pair succeeds, an invalidation then marks the walk stale, and the
+restarted attempt finds a fault in the edited tables.
+
+Memory access
+-------------
+
+Memory responses
+~~~~~~~~~~~~~~~~
+
+Reads are single 8-byte beats, and writes are single exclusive 8-byte beats.
+The block keeps at most one transaction outstanding per ID, up to 16 in all,
+so the memory may answer different IDs in any order. An exclusive pair uses
+one ID for its read and write, and that ID stays allocated until the write
+response, or until the read response if no write follows. The exclusive
+write is issued only after the exclusive read's response, to the same
+address. W may be presented before, with or after its AW.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Transaction
+     - Response
+     - Outcome
+   * - Walk read
+     - OKAY
+     - The descriptor is used
+   * - Walk read
+     - SLVERR or DECERR
+     - Poisoned read, error ``BUS_ERROR`` and RAS class 3
+   * - Exclusive read
+     - EXOKAY
+     - The pair goes on
+   * - Exclusive read
+     - OKAY
+     - Error ``NO_EXCL`` and RAS class 5
+   * - Exclusive write
+     - EXOKAY
+     - The pair succeeded
+   * - Exclusive write
+     - OKAY
+     - Exclusivity lost, the pair is retried
+   * - Exclusive read or write
+     - SLVERR or DECERR
+     - Error ``BUS_ERROR`` and RAS class 3
+
+The memory must support exclusive access. Without it, a walk that needs an
+update ends with ``NO_EXCL``.
+
+Walk timeout
+~~~~~~~~~~~~
+
+``WALK_TIMEOUT`` gives the longest a walk may run, in cycles, and 0 disables
+the limit. The count starts when the walk starts and starts again whenever an
+invalidation restarts the walk, so the limit catches stuck memory or
+updates and never an invalidation storm. A restart caused by a changed
+descriptor does not restart the count. When the count expires the walk ends
+with error ``TIMEOUT`` and RAS class 4. A transfer it has already issued
+completes on the bus, its ID is not reused before its response arrives, and
+the response is discarded.
+
+Invalidation
+------------
+
+Handshake
+~~~~~~~~~
+
+A command is accepted in a cycle in which ``inv_req_valid`` and
+``inv_req_ready`` are both high, and you must hold the command fields stable
+while valid is high and ready is low. Each core has at most one command
+outstanding. ``inv_req_ready`` is low from the cycle after acceptance up to
+and including the cycle in which ``inv_done`` pulses for that command, and
+``inv_done`` pulses for exactly one cycle once per accepted command.
+
+Once ``inv_done`` has pulsed, no lookup on any port of any core that is
+accepted in a later cycle returns a translation built from an entry that the
+command covers. That includes translations from walks that were in flight
+when the command arrived. A lookup accepted up to and including the cycle of
+``inv_done`` may return either the old or the new translation.
+
+Invalidation types
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 14 14 14 26
+
+   * - Code
+     - Type
+     - addr
+     - tagid
+     - vmid
+     - Use
+   * - 0
+     - ``INV_GUEST_VA``
+     - VA
+     - PCID
+     - VMID
+     - Guest INVLPG
+   * - 1
+     - ``INV_GUEST_PCID``
+     -
+     - PCID
+     - VMID
+     - Guest flush of one PCID, sparing global pages
+   * - 2
+     - ``INV_GUEST_GLOBAL``
+     -
+     -
+     - VMID
+     - Guest flush of everything, global pages included
+   * - 3
+     - ``INV_GUEST_ALL``
+     -
+     -
+     - VMID
+     - Guest flush of every PCID, sparing global pages
+   * - 4
+     - ``INV_HOST_VA``
+     - VA
+     - ASID
+     -
+     - Host invalidation by VA
+   * - 5
+     - ``INV_HOST_ASID``
+     -
+     - ASID
+     -
+     - Host flush of one ASID, sparing global pages
+   * - 6
+     - ``INV_S2_IPA``
+     - IPA
+     -
+     - VMID
+     - Stage-2 invalidation by IPA
+   * - 7
+     - ``INV_S2_VMID``
+     -
+     -
+     - VMID
+     - Stage-2 flush of one VMID
+
+A field left blank is ignored. Codes 8 to 15 are reserved. A reserved code
+completes with ``inv_done`` like any other command, has no effect, and raises
+RAS class 7.
+
+Coverage
+~~~~~~~~
+
+"Guest" below means an entry or walk of mode 1 or 2, "nested" one of mode 1
+only, and "host" one of mode 0. The page of an L1 or L2 entry is its guest
+page, so a by-VA type removes all fragments of the guest page. No type
+compares the stage-1 root.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 22 22 16 14 20
+
+   * - Code
+     - L1 and L2 entries
+     - Stage-1 walk cache
+     - Stage-2 walk cache
+     - Nested TLB
+     - Walks in flight made stale
+   * - 0
+     - Guest, VMID, PCID equal or global, guest page holds the VA
+     - Guest, VMID and PCID
+     - none
+     - none
+     - Guest, VMID, and either the PCID equal or the VA in the same 1 GiB
+       region
+   * - 1
+     - Guest, VMID and PCID, not global
+     - Guest, VMID and PCID
+     - none
+     - none
+     - Guest, VMID and PCID
+   * - 2
+     - Guest, VMID
+     - Guest, VMID
+     - none
+     - none
+     - Guest, VMID
+   * - 3
+     - Guest, VMID, not global
+     - Guest, VMID
+     - none
+     - none
+     - Guest, VMID
+   * - 4
+     - Host, ASID equal or global, page holds the VA
+     - Host, ASID
+     - none
+     - none
+     - Host, and either the ASID equal or the VA in the same 1 GiB region
+   * - 5
+     - Host, ASID, not global
+     - Host, ASID
+     - none
+     - none
+     - Host, ASID
+   * - 6
+     - Nested, VMID
+     - Nested, VMID, and the IPA page is the entry's next table, or is on
+       its path signature, or the entry's path uses a stage-2 block
+     - VMID, the region the entry maps holds the IPA
+     - VMID, the page holds the IPA
+     - Nested, VMID
+   * - 7
+     - Guest, VMID
+     - Guest, VMID
+     - VMID
+     - VMID
+     - Guest, VMID
+
+A stale walk returns nothing from its current attempt and starts again from
+the root with its original context. The walk caches and the stale rule remove
+more than a type strictly needs, and the block may always remove more
+entries than the table lists. A removed entry costs only a walk.
+
+Where requests meet
+-------------------
+
+The table gives the outcome, or states that the order is free, wherever two
+requests meet on one address or resource. "Allowed" means a translation built
+from a table state that was current at some time between the request's
+acceptance and its response, and not from an entry covered by an invalidation
+that completed before the request was accepted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Case
+     - Outcome
+   * - Two lookups of one page in one cycle, on two ports or two cores
+     - Each gets the response of its own access, in any order. Misses may
+       merge into one walk.
+   * - Lookup and fill of one page in the same cycle
+     - The lookup may hit the new entry or miss. A miss merges with or starts
+       a request, and either way the response is allowed.
+   * - Merged misses of different access type or privilege
+     - Each waiting request is checked against the result with its own
+       access type, privilege and, for a store, the dirty bit. A fault answers
+       only requests with the walk's access type and privilege. The others
+       are walked again, each as its own miss.
+   * - Lookup and invalidation
+     - A lookup accepted after the cycle of ``inv_done`` never gets a covered
+       translation. One accepted earlier may get either.
+   * - Two invalidations from different cores
+     - Both are carried out. Commands that are waiting together may complete
+       in the same cycle. The order of completion across cores is free.
+   * - Fill and invalidation in the same cycle
+     - The fill is dropped whenever the invalidation could cover it, and the
+       requester asks again, so a translation from a covered walk is never
+       installed once the command has completed. A fill the invalidation
+       cannot cover may be installed or dropped.
+   * - Mode write or commit against lookups and walks in flight
+     - Lookups accepted up to and including the access-phase cycle of the
+       APB write use the old context, and their walks finish with it.
+       Lookups accepted from the next cycle use the new context.
+   * - Table edit against a walk and its updates
+     - Until software's invalidation of the edited entry completes, a walk
+       may return the old or the new translation. A changed descriptor seen
+       by an update pair restarts the walk, and the bits already set stay
+       set (see `Accessed, dirty and access-flag updates`_).
+   * - Two walks setting A on the same descriptor
+     - Both pairs succeed, in either order. A later pair reads the bit set,
+       writes it again, or retries when the other pair's write broke its
+       exclusivity.
+   * - Parity error in an entry that an invalidation is also clearing
+     - The entry is removed either way and no translation is built from it.
+       The RAS event may or may not be raised.
+   * - Reset against anything
+     - See `Reset`_
+
+Registers
+---------
+
+Software reaches the registers through the APB4 slave, and the C header
+``sw/pst_regs.h`` gives the same offsets, fields and reset values. The
+registers are 32 bits wide at 4-byte aligned byte addresses, and bits not
+listed read as 0 and are reserved.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 10 16 42
+
+   * - Offset
+     - Register
+     - Access
+     - Reset
+     - Fields
+   * - ``0x000``
+     - ``ID``
+     - RO
+     - ``0x50535401``
+     - [31:0] identification
+   * - ``0x004``
+     - ``CONFIG``
+     - RO
+     - ``0x00080408``
+     - [7:0] ``NUM_CORES``, [15:8] ``NUM_SLICES``, [23:16]
+       ``NUM_WALKERS``. The layout build reads ``0x00080202``.
+   * - ``0x008``
+     - ``CTRL``
+     - RW
+     - ``0x1``
+     - [0] ``SCRUB_EN``, background scrub of the L2 slices
+   * - ``0x00C``
+     - ``WALK_TIMEOUT``
+     - RW
+     - ``0x10000``
+     - [19:0] walk limit in cycles, 0 disables
+   * - ``0x010``
+     - ``RETRY_LIMIT``
+     - RW
+     - ``0x10``
+     - [7:0] retries of one update pair
+   * - ``0x014``
+     - ``SCRUB_INTERVAL``
+     - RW
+     - ``0x400``
+     - [15:0] cycles between scrubbed sets, 0 is reserved
+   * - ``0x020``
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [7:0] one bit per RAS class, set on every event of the class
+   * - ``0x024``
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - [7:0] interrupt enable per RAS class
+   * - ``0x030``
+     - ``ERRLOG_INFO``
+     - RO
+     - 0
+     - [0] valid, [1] overflow, [6:4] class, [10:8] source, [14:12] core
+   * - ``0x034``
+     - ``ERRLOG_ADDR_LO``
+     - RO
+     - 0
+     - [31:0] logged address bits 31:0
+   * - ``0x038``
+     - ``ERRLOG_ADDR_HI``
+     - RO
+     - 0
+     - [15:0] logged address bits 47:32
+   * - ``0x03C``
+     - ``ERRLOG_CLEAR``
+     - WO
+     - 
+     - [0] writing 1 clears the error log
+   * - ``0x040 + 4n``
+     - ``COUNTn`` (n = 0 to 7)
+     - RO, write clears
+     - 0
+     - [31:0] saturating count of events of RAS class n. Any write clears
+       the counter.
+
+Core ``c`` has a block of context registers at ``0x100 + 0x40 x c``, for
+``c`` below ``NUM_CORES``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 10 10 48
+
+   * - Offset
+     - Register
+     - Access
+     - Reset
+     - Fields
+   * - ``+0x00``
+     - ``MODE``
+     - RW
+     - 0
+     - [1:0] mode, active at once. 3 is reserved.
+   * - ``+0x04``
+     - ``VMID``
+     - RW, shadow
+     - 0
+     - [15:0]
+   * - ``+0x08``
+     - ``PCID``
+     - RW, shadow
+     - 0
+     - [11:0]
+   * - ``+0x0C``
+     - ``ASID``
+     - RW, shadow
+     - 0
+     - [11:0]
+   * - ``+0x10``
+     - ``GROOT_LO``
+     - RW, shadow
+     - 0
+     - [31:12] guest root bits 31:12. Bits 11:0 are reserved.
+   * - ``+0x14``
+     - ``GROOT_HI``
+     - RW, shadow
+     - 0
+     - [15:0] guest root bits 47:32
+   * - ``+0x18``
+     - ``HROOT_LO``
+     - RW, shadow
+     - 0
+     - [31:12] host root bits 31:12
+   * - ``+0x1C``
+     - ``HROOT_HI``
+     - RW, shadow
+     - 0
+     - [15:0] host root bits 47:32
+   * - ``+0x20``
+     - ``S2ROOT_LO``
+     - RW, shadow
+     - 0
+     - [31:12] stage-2 root bits 31:12
+   * - ``+0x24``
+     - ``S2ROOT_HI``
+     - RW, shadow
+     - 0
+     - [15:0] stage-2 root bits 47:32
+   * - ``+0x28``
+     - ``COMMIT``
+     - WO
+     -
+     - [0] writing 1 copies all shadow fields into the active context
+
+A write-only register reads as 0. Writing 0 to ``COMMIT`` or
+``ERRLOG_CLEAR`` completes without effect.
+
+Mode write and commit
+~~~~~~~~~~~~~~~~~~~~~
+
+``VMID``, ``PCID``, ``ASID`` and the three roots are shadow registers. A write
+changes only the shadow value, and a read returns it. A write of 1 to
+``COMMIT`` copies all six shadow fields into the core's active context in one
+cycle, so a lookup never sees a new tag with an old root. ``MODE`` has no
+shadow and its write takes effect directly. A mode write or a commit affects
+the lookups accepted from the cycle after the access phase of its APB
+transfer. Both active and shadow fields are 0 after reset, so each core
+starts in host native mode with ASID 0 and host root 0.
+
+Register errors
+~~~~~~~~~~~~~~~
+
+A transfer returns ``PSLVERR`` and changes nothing when it is any of these:
+
+- a read or write of an unmapped address, including one whose bits 1:0 are
+  not 0 and a context block of a core at or above ``NUM_CORES``
+- a write to ``ID``, ``CONFIG``, ``ERRLOG_INFO``, ``ERRLOG_ADDR_LO`` or
+  ``ERRLOG_ADDR_HI``
+- a write that sets a reserved bit, or writes a reserved value (``MODE`` 3,
+  ``SCRUB_INTERVAL`` 0, a root LO with any of bits 11:0 set)
+- a write with ``PSTRB`` other than ``4'hF``
+- any access with ``PPROT[0]`` equal to 0
+
+Each such transfer raises RAS class 6 with the address of the transfer. The
+read data of a failed read carries no meaning.
+
+RAS
+---
+
+The block checks parity on every use of an L1, L2 or walk-cache entry. An
+entry with bad parity is removed and the lookup or walk goes on as on a miss,
+so a single flipped bit never gives a wrong translation. Each L2 slice also
+scrubs one set every ``SCRUB_INTERVAL`` cycles while ``SCRUB_EN`` is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 66
+
+   * - Class
+     - Event
+     - Logged address
+   * - 0
+     - L1 parity error corrected
+     - The VA of the lookup
+   * - 1
+     - L2 parity error corrected
+     - Diagnostic, as given in ``doc/l2.rst``
+   * - 2
+     - Walk-cache parity error corrected
+     - Diagnostic, as given in ``doc/walkcache.rst``
+   * - 3
+     - Poisoned read (SLVERR or DECERR)
+     - The address of the failing access
+   * - 4
+     - Walk timeout
+     - The VA of the walk
+   * - 5
+     - Update failure (``RETRY`` or ``NO_EXCL``)
+     - The descriptor address
+   * - 6
+     - APB error
+     - ``PADDR`` of the transfer (core field 0)
+   * - 7
+     - Reserved invalidation type
+     - ``inv_req_addr`` of the command (core field the issuing core)
+
+Each event sets the ``IRQ_STATUS`` bit of its class and counts in the
+class's ``COUNTn`` register, which saturates at ``0xFFFFFFFF``. Events that
+arrive in the same cycle are all counted. The error log keeps the first event
+(class, source, core and address) until you clear it, and any event that
+arrives while the log is valid sets the overflow bit instead. The source
+field is 0 for an L1, 1 for an L2 slice, 2 for the walk caches, 3 for the
+walker, 4 for the register block and 5 for the shootdown unit.
+
+Reset
+-----
+
+The block has one clock domain and one reset. While ``rst_n`` is low:
+
+- ``lk_req_ready``, ``lk_rsp_valid``, ``inv_req_ready``, ``inv_done``,
+  ``apb_pready`` and ``err_irq`` are low
+- the AXI valids (``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``)
+  are low, and so are ``m_axi_rready`` and ``m_axi_bready``
+- the registers return to their reset values, the error log and counters
+  are cleared, and all valid bits of the TLB and walk-cache arrays are
+  cleared
+
+No port accepts a transfer while the block is in reset. A reset in
+mid-traffic abandons all outstanding lookups, invalidations, APB transfers
+and AXI transactions without a response or completion, so you must reset the
+AXI slave and the requesters together with the block.
+
+The first cycle after reset is the cycle that begins with the first rising
+edge of ``clk`` at which ``rst_n`` is high. In that cycle the lookup and
+invalidation ports are ready, and an APB setup phase may start.
+
+Performance targets
+-------------------
+
+The top-level tests under ``make test`` measure each target and print it as
+a ``PERF`` line. The figures below are the targets, not results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 54
+
+   * - Measure
+     - Target
+     - Conditions
+   * - L1 hit latency and rate
+     - Response in cycle 2, one per port per cycle
+     - All ports requesting in each cycle, all lookups hitting
+   * - L2-hit fill latency
+     - Response by cycle 9
+     - An L1 miss that hits the L2 with no other miss traffic, measured
+       with the port otherwise idle and with a hit accepted on the port every
+       cycle
+   * - Nested walk throughput
+     - At least 4 walks completed per 100 cycles
+     - Guest nested mode. Each memory read is answered 60 cycles after its
+       address handshake without back-pressure. The walk caches are warm. The
+       guest touches a 64 MiB footprint of 4 KiB pages in random order,
+       backed by a 64 MiB guest-physical window whose 4 KiB host pages are
+       placed at random. All A bits and access flags in the tables are
+       set in advance, so the measured walks issue no updates. Hits continue at
+       full rate on the other ports.
+   * - Single-page invalidation latency
+     - ``inv_done`` within 48 cycles
+     - A by-VA command, counted from the first cycle of its
+       ``inv_req_valid`` as cycle 0. All lookup ports of all cores request in
+       each cycle and walks are in flight. The same bound holds for each of
+       eight commands issued by eight cores in one cycle.
+
+A core has three lookup ports, so the required load of four lookups per
+cycle per core is measured as all lookup ports busy in each cycle. The other
+invalidation types also complete in bounded time, but no figure is specified
+for them.
