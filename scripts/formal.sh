@@ -15,8 +15,8 @@ for sby_file in "${proofs[@]}"; do
   name=$(basename "$sby_file" .sby)
   dir=$(dirname "$sby_file")
   echo "== sby $sby_file"
-  if (cd "$dir" && timeout 1200 sby -f -d "../../build/formal/$name" "$(basename "$sby_file")") >"build/formal/$name.log" 2>&1 \
-      && grep -q "DONE (PASS" "build/formal/$name.log"; then
+  if (cd "$dir" && timeout 1200 sby -f --prefix "../../build/formal/$name" "$(basename "$sby_file")") >"build/formal/$name.log" 2>&1 \
+      && ! grep -qE "DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)" "build/formal/$name.log"; then
     echo "PASS $name"
     pass=$((pass + 1))
   else

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Builds and runs every testbench listed in dv/testbenches.txt.
+# Builds and runs every test listed in the tests.txt files under dv/.
 # Usage: scripts/run_tests.sh [filter]
 set -u
 cd "$(dirname "$0")/.."
@@ -58,7 +58,7 @@ while read -r name tbdir top params plusargs; do
     fail=$((fail + 1))
     failed_names="$failed_names $name"
   fi
-done < dv/testbenches.txt
+done < <(cat dv/unit/*/tests.txt dv/top/tests.txt 2>/dev/null)
 
 echo "known failures: $known"
 [ -n "$failed_names" ] && echo "failed:$failed_names"

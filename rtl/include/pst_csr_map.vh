@@ -3,6 +3,9 @@
 // Included inside a module body after pst_defs.vh. Offsets are APB byte
 // addresses; every register is 32 bits wide.
 
+// Each module uses only part of these definitions.
+/* verilator lint_off UNUSEDPARAM */
+
 // Global registers
 localparam [11:0] REG_ID = 12'h000;
 localparam [11:0] REG_CONFIG = 12'h004;
@@ -55,3 +58,5 @@ localparam CONFIG_WALKERS_LSB = 16;
 localparam [CSR_TIMEOUT_W-1:0] RESET_WALK_TIMEOUT = 20'd65536;
 localparam [CSR_RETRY_W-1:0] RESET_RETRY_LIMIT = 8'd16;
 localparam [CSR_SCRUB_W-1:0] RESET_SCRUB_INTERVAL = 16'd1024;
+
+/* verilator lint_on UNUSEDPARAM */

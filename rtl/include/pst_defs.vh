@@ -2,6 +2,9 @@
 //
 // Included inside every module body, so it carries no include guard.
 
+// Each module uses only part of these definitions.
+/* verilator lint_off UNUSEDPARAM */
+
 // Address widths
 localparam VA_W = 48;
 localparam PA_W = 48;
@@ -282,3 +285,5 @@ localparam RAS_CNT_W = 32;
 localparam SLICE_INQ_DEPTH = 4;
 localparam XBAR_RET_CREDITS = 4;
 localparam DESC_W = 64;
+
+/* verilator lint_on UNUSEDPARAM */

@@ -127,7 +127,10 @@ endfunction
 
 // S2WC entries, a stage-2 table pointer read at a level
 function pst_inv_covers_s2wc;
+  // Stage-2 structures carry no tag ID, so that field of the descriptor is unused.
+  /* verilator lint_off UNUSEDSIGNAL */
   input [INVD_W-1:0] desc;
+  /* verilator lint_on UNUSEDSIGNAL */
   input [VMID_W-1:0] e_vmid;
   input [PN_W-1:0] e_ipa;
   input [1:0] e_level;
@@ -148,7 +151,10 @@ endfunction
 
 // NTLB entries
 function pst_inv_covers_ntlb;
+  // Stage-2 structures carry no tag ID, so that field of the descriptor is unused.
+  /* verilator lint_off UNUSEDSIGNAL */
   input [INVD_W-1:0] desc;
+  /* verilator lint_on UNUSEDSIGNAL */
   input [VMID_W-1:0] e_vmid;
   input [PN_W-1:0] e_ipa;
   input [SIZE_W-1:0] e_size;
