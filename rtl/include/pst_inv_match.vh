@@ -5,7 +5,7 @@
 // and the walker agree on what each descriptor removes.
 
 // Page inside a page of the given size
-function pst_page_in;
+function automatic pst_page_in;
   input [PN_W-1:0] page;
   input [PN_W-1:0] base;
   input [SIZE_W-1:0] size;
@@ -19,7 +19,7 @@ function pst_page_in;
 endfunction
 
 // Page inside the region mapped by a table pointer read at a level
-function pst_page_in_level;
+function automatic pst_page_in_level;
   input [PN_W-1:0] page;
   input [PN_W-1:0] base;
   input [1:0] level;
@@ -34,7 +34,7 @@ function pst_page_in_level;
 endfunction
 
 // Signature bit of a table page's IPA
-function [4:0] pst_sig_index;
+function automatic [4:0] pst_sig_index;
   input [PN_W-1:0] page;
   begin
     pst_sig_index = page[4:0] ^ page[9:5] ^ page[14:10] ^ page[19:15] ^
@@ -42,7 +42,7 @@ function [4:0] pst_sig_index;
   end
 endfunction
 
-function pst_mode_guest;
+function automatic pst_mode_guest;
   input [MODE_W-1:0] mode;
   begin
     pst_mode_guest = (mode == MODE_NESTED) || (mode == MODE_S2OFF);
@@ -50,7 +50,7 @@ function pst_mode_guest;
 endfunction
 
 // L1 and L2 translation entries
-function pst_inv_covers_tlb;
+function automatic pst_inv_covers_tlb;
   input [INVD_W-1:0] desc;
   input [MODE_W-1:0] e_mode;
   input [VMID_W-1:0] e_vmid;
@@ -88,7 +88,7 @@ function pst_inv_covers_tlb;
 endfunction
 
 // S1WC entries
-function pst_inv_covers_s1wc;
+function automatic pst_inv_covers_s1wc;
   input [INVD_W-1:0] desc;
   input [MODE_W-1:0] e_mode;
   input [VMID_W-1:0] e_vmid;
@@ -126,7 +126,7 @@ function pst_inv_covers_s1wc;
 endfunction
 
 // S2WC entries, a stage-2 table pointer read at a level
-function pst_inv_covers_s2wc;
+function automatic pst_inv_covers_s2wc;
   // Stage-2 structures carry no tag ID, so that field of the descriptor is unused.
   /* verilator lint_off UNUSEDSIGNAL */
   input [INVD_W-1:0] desc;
@@ -150,7 +150,7 @@ function pst_inv_covers_s2wc;
 endfunction
 
 // NTLB entries
-function pst_inv_covers_ntlb;
+function automatic pst_inv_covers_ntlb;
   // Stage-2 structures carry no tag ID, so that field of the descriptor is unused.
   /* verilator lint_off UNUSEDSIGNAL */
   input [INVD_W-1:0] desc;
@@ -173,7 +173,7 @@ function pst_inv_covers_ntlb;
 endfunction
 
 // Walks in flight that a descriptor makes stale
-function pst_inv_stales_walk;
+function automatic pst_inv_stales_walk;
   input [INVD_W-1:0] desc;
   input [MODE_W-1:0] w_mode;
   input [VMID_W-1:0] w_vmid;
@@ -209,7 +209,7 @@ endfunction
 // Fill acceptance by epoch. A fill one epoch old is kept only after a
 // single-descriptor batch that does not cover it; the caller passes that
 // coverage in.
-function pst_epoch_accept;
+function automatic pst_epoch_accept;
   input [EPOCH_W-1:0] fill_epoch;
   input [EPOCH_W-1:0] cur_epoch;
   input last_single;

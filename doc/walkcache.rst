@@ -1,0 +1,176 @@
+Walk caches
+===========
+
+``pst_pwc`` holds the three walk caches that ``pst_walk`` consults. The S1WC
+keeps guest (or host stage-1) table pointers, the S2WC keeps stage-2 table
+pointers, and the NTLB keeps finished IPA-to-PA translations. Each is a
+fully associative array of 64 flop entries with one parity bit per entry,
+built from the shared store module ``pst_pwc_store``. The compare and
+invalidation logic of each structure sits in ``pst_pwc``.
+
+Structures
+----------
+
+An entry stores its fill record exactly as the walker sends it, so the field
+layouts are the ``S1F``, ``S2F`` and ``NTF`` records of
+``rtl/include/pst_defs.vh``. The S1WC stores its record with the hit field
+set, so that the stored word is the response and parity covers every bit
+that can leave.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 48
+
+   * - Structure
+     - Hit when
+     - Answer
+   * - S1WC
+     - Mode, VMID, tag ID and stage-1 root page equal the key, and the VPN
+       lies in the entry's region at its level
+     - Deepest level that hits
+   * - S2WC
+     - VMID equal, and the IPA page lies in the entry's region at its level
+     - Deepest level that hits
+   * - NTLB
+     - VMID equal, and the IPA page lies in the entry's page at its size
+     - Any hit
+
+The region of a level-0, level-1 or level-2 entry is the 512 GiB, 1 GiB or
+2 MiB region that the table pointer read at that level maps. The S1WC has no
+global entries, because table pointers are never global. Two entries that
+hit at the same level are resolved to the lower index.
+
+Lookups
+-------
+
+A lookup issued in cycle ``u`` is answered in cycle ``u + 2``. In cycle
+``u`` every entry is compared with the key and the hits are registered, one
+vector per level. In cycle ``u + 1`` the deepest level with a hit is chosen,
+the lowest hit entry of that level is selected, and its parity is checked.
+The answer is registered at the end of that cycle. The stage-2 port looks
+up the S2WC and the NTLB together and answers both in one record.
+
+An entry that was overwritten by a fill or cleared at the end of cycle ``u``
+is masked out of the hits of a lookup issued in ``u``. Its data no longer
+belongs to the compared key, or its error has already been reported. A miss
+is always a correct answer, so the mask costs only a repeated walk step.
+
+Fills and replacement
+---------------------
+
+Each structure accepts one fill per cycle. A fill is kept when
+``pst_epoch_accept`` is true for its epoch, the current epoch, whether the
+last batch held one descriptor, and whether that descriptor covers the fill
+(``pst_inv_covers_s1wc``, ``pst_inv_covers_s2wc`` or
+``pst_inv_covers_ntlb``). A fill that arrives in the same cycle as the first
+descriptor of a batch is judged against that batch, because the descriptor's
+clear lands on the same clock edge as the fill. The fill takes the lowest
+invalid entry, or when every entry is valid the lowest entry whose
+not-recently-used bit is clear. A hit or a fill sets an entry's bit, and
+when every bit would be set, all bits except those of the current accesses
+are cleared. A fill is dropped when a valid entry that is not being cleared
+in the same cycle already holds its key (the same level and region, or the
+same page and size for the NTLB). Walkers that fill the same table pointer
+at the same time therefore leave one entry.
+
+Invalidation
+------------
+
+The walk caches take a batch's epoch at its first descriptor. Each
+descriptor is compared with every entry of the three structures in the cycle
+it is broadcast, through the coverage functions of
+``rtl/include/pst_inv_match.vh``, and the covered entries are cleared at the
+end of that cycle. A descriptor broadcast in cycle ``t`` is therefore in
+effect for every lookup issued in ``t + 1`` or later. ``inv_ack`` pulses in
+the cycle after ``bc_last``. Reserved descriptor types cover nothing here.
+
+Parity
+------
+
+Every entry carries even parity over its valid bit and its stored record.
+The parity of the selected entry is checked on each lookup. A parity error
+turns the hit into a miss, clears the entry and raises a RAS event of class
+``RAS_PWC_PARITY``. Only the selected entry of each lookup is checked. An
+entry with a bad tag bit that no lookup selects stays until it is replaced
+or invalidated, and it can never produce a hit that passes the check.
+
+A clear flips the entry's parity bit together with its valid bit. A valid bit
+that later turns back on by itself therefore gives a parity error on the
+next hit instead of reviving a stale entry. Entries that were never written
+since reset hold random data, so this protection covers only entries that
+were filled at least once.
+
+The RAS event carries core 0 and the lookup page shifted to a byte address:
+the VA page of the S1WC lookup, or the IPA page of the stage-2 lookup. Each
+structure counts up to seven pending events, and one event leaves per cycle.
+A structure keeps the page of its oldest pending event only, so further
+pending events of the same structure repeat that page. Errors beyond seven
+pending in one structure are not reported.
+
+Arrays
+------
+
+A fault injector reaches the arrays through these names. ``pwc_entry`` is an
+unpacked array of records indexed by entry, and the others are vectors with
+one bit per entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Path below ``pst_pwc``
+     - Contents
+   * - ``u_s1wc.pwc_entry[i]``, ``u_s2wc.pwc_entry[i]``,
+       ``u_ntlb.pwc_entry[i]``
+     - Stored record of entry ``i`` (``S1F_W``, ``S2F_W`` or ``NTF_W`` bits)
+   * - ``u_s1wc.pwc_valid``, ``u_s2wc.pwc_valid``, ``u_ntlb.pwc_valid``
+     - Valid bits
+   * - ``u_s1wc.pwc_parity``, ``u_s2wc.pwc_parity``, ``u_ntlb.pwc_parity``
+     - Parity bits
+   * - ``u_s1wc.pwc_used``, ``u_s2wc.pwc_used``, ``u_ntlb.pwc_used``
+     - Not-recently-used bits, not covered by parity
+
+Verification
+------------
+
+The testbench in ``dv/unit/pwc`` drives random lookups on both ports, random
+fills with current, one-epoch-old and two-epoch-old epochs, and batches of
+one to four random descriptors of every type, reserved types included. A
+reference keeps every filled entry with the cycle it was filled and the cycle
+a descriptor covered it. Every hit must return the data of an entry that was
+live when the lookup was issued. In the strict phases, the key universe is
+small enough that no entry is replaced, so a lookup must also hit whenever a
+live entry matches, at the deepest live level, and the reference and the
+arrays must hold the same number of live entries in every cycle. A wide
+phase then fills past capacity to exercise replacement, with only the hit
+checks.
+
+The parity phase fills records with far-apart keys, flips one stored bit or
+the parity bit of each, and checks that a lookup of the corrupted key misses,
+that the event arrives with the lookup page, and that the entry is cleared.
+It then invalidates records by VMID, turns their valid bits back on, and
+checks that each is caught the same way. Finally it corrupts four records of
+each structure and looks them up on consecutive cycles, so that errors queue
+up, and checks that all twelve events arrive. The test also resets the block in
+mid-traffic and fails unless enough hits of each structure, fills dropped by
+the epoch rule, fills dropped as duplicates and parity events occurred.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Run
+   * - ``pwc_s1``, ``pwc_s2``
+     - 20,000 cycles, seeds 1 and 2
+   * - ``pwc_long_s3``
+     - 60,000 cycles, seed 3
+
+The checker ``dv/sva/pst_pwc_sva.sv`` is bound in this testbench. It checks
+that every hit answers a lookup issued two cycles before, that ``inv_ack``
+follows a last descriptor, that only parity events are raised, and that
+``inv_ack`` and ``ras_valid`` are low in reset.
+
+The testbench does not check the replacement order. A replacement policy
+that always picks the same victim would still pass, because the checks of
+the wide phase accept any miss.

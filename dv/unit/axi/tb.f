@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/pst_axi.v
+rtl/pst_adupd.v
+dv/sva/pst_axi_sva.sv
+dv/sva/pst_adupd_sva.sv
+dv/unit/axi/tb_axi_mem.sv
+dv/unit/axi/tb_axi.sv

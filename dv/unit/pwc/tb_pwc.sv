@@ -1,0 +1,974 @@
+// Walk-cache testbench
+
+module tb_pwc;
+
+  `include "pst_defs.vh"
+  `include "pst_inv_match.vh"
+
+  localparam int ENTRIES = 64;
+  localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = !clk;
+  initial #1 rst_n = 1'b0;
+
+  // Ports
+  logic s1_lk_valid;
+  logic [S1K_W-1:0] s1_lk_key;
+  logic [S1R_W_TOTAL-1:0] s1_rsp;
+  logic s2_lk_valid;
+  logic [VMID_W-1:0] s2_lk_vmid;
+  logic [PN_W-1:0] s2_lk_ipa;
+  logic [S2R_W_TOTAL-1:0] s2_rsp;
+  logic s1_fill_valid;
+  logic [S1F_W-1:0] s1_fill;
+  logic [EPOCH_W-1:0] s1_fill_epoch;
+  logic s2wc_fill_valid;
+  logic [S2F_W-1:0] s2wc_fill;
+  logic [EPOCH_W-1:0] s2wc_fill_epoch;
+  logic ntlb_fill_valid;
+  logic [NTF_W-1:0] ntlb_fill;
+  logic [EPOCH_W-1:0] ntlb_fill_epoch;
+  logic bc_valid;
+  logic [INVD_W-1:0] bc_desc;
+  logic [EPOCH_W-1:0] bc_epoch;
+  logic bc_first;
+  logic bc_last;
+  logic bc_single;
+  logic inv_ack;
+  logic ras_valid;
+  logic [RASE_W-1:0] ras_event;
+
+  pst_pwc u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s1_lk_valid(s1_lk_valid),
+      .s1_lk_key(s1_lk_key),
+      .s1_rsp(s1_rsp),
+      .s2_lk_valid(s2_lk_valid),
+      .s2_lk_vmid(s2_lk_vmid),
+      .s2_lk_ipa(s2_lk_ipa),
+      .s2_rsp(s2_rsp),
+      .s1_fill_valid(s1_fill_valid),
+      .s1_fill(s1_fill),
+      .s1_fill_epoch(s1_fill_epoch),
+      .s2wc_fill_valid(s2wc_fill_valid),
+      .s2wc_fill(s2wc_fill),
+      .s2wc_fill_epoch(s2wc_fill_epoch),
+      .ntlb_fill_valid(ntlb_fill_valid),
+      .ntlb_fill(ntlb_fill),
+      .ntlb_fill_epoch(ntlb_fill_epoch),
+      .sdn_bc_valid(bc_valid),
+      .sdn_bc_desc(bc_desc),
+      .sdn_bc_epoch(bc_epoch),
+      .sdn_bc_first(bc_first),
+      .sdn_bc_last(bc_last),
+      .sdn_bc_single(bc_single),
+      .inv_ack(inv_ack),
+      .ras_valid(ras_valid),
+      .ras_event(ras_event)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference entries
+  typedef enum {
+    T_S1,
+    T_S2,
+    T_NT
+  } table_e;
+
+  // One record type serves all three structures
+  typedef struct {
+    table_e tab;
+    logic [MODE_W-1:0] mode;
+    logic [VMID_W-1:0] vmid;
+    logic [TAGID_W-1:0] tagid;
+    logic [PN_W-1:0] root;
+    logic [PN_W-1:0] page;  // VPN for S1WC, IPA page otherwise
+    logic [1:0] level;  // level, or page size for the NTLB
+    logic [PN_W-1:0] pa;
+    logic [PN_W-1:0] ipa;
+    logic [SIG_W-1:0] sig;
+    logic s2blk;
+    logic [2:0] wun;  // {nx, u, w}
+    logic [2:0] perm;
+    logic [MT_W-1:0] mt;
+    longint filled;
+    longint killed;
+  } ent_t;
+
+  ent_t model[$];
+
+  int unsigned seed = 1;
+  int unsigned run_cycles = 20000;
+  longint cycle;
+  bit strict;
+  bit wide;
+  bit random_on;
+
+  // Statistics
+  int unsigned n_s1_hit, n_s1_miss, n_s2w_hit, n_nt_hit, n_s2_miss;
+  int unsigned n_fill_dup, n_fill_ok, n_fill_drop, n_inv, n_batches, n_cleared, n_perr;
+
+  task automatic fail(input string msg);
+    $display("TEST FAILED: %s (cycle %0d)", msg, cycle);
+    $finish;
+  endtask
+
+  // Region of a table pointer at its level
+  function automatic bit prefix_eq(logic [PN_W-1:0] a, logic [PN_W-1:0] b, logic [1:0] level);
+    case (level)
+      2'd0: return a[35:27] == b[35:27];
+      2'd1: return a[35:18] == b[35:18];
+      2'd2: return a[35:9] == b[35:9];
+      default: return a == b;
+    endcase
+  endfunction
+
+  function automatic bit size_eq(logic [PN_W-1:0] a, logic [PN_W-1:0] b, logic [1:0] size);
+    case (size)
+      SIZE_1G: return a[35:18] == b[35:18];
+      SIZE_2M: return a[35:9] == b[35:9];
+      default: return a == b;
+    endcase
+  endfunction
+
+  // Coverage of a model entry by a descriptor
+  function automatic bit covers(ent_t e, logic [INVD_W-1:0] d);
+    case (e.tab)
+      T_S1: return pst_inv_covers_s1wc(d, e.mode, e.vmid, e.tagid, e.ipa, e.sig, e.s2blk);
+      T_S2: return pst_inv_covers_s2wc(d, e.vmid, e.page, e.level);
+      default: return pst_inv_covers_ntlb(d, e.vmid, e.page, e.level);
+    endcase
+  endfunction
+
+  // Keys drawn from a small universe so that entries meet
+  function automatic logic [PN_W-1:0] pick_page();
+    int span;
+    span = wide ? 7 : 1;
+    return {
+      9'($urandom_range(span)),
+      9'($urandom_range(span)),
+      9'($urandom_range(span)),
+      9'($urandom_range(3))
+    };
+  endfunction
+
+  function automatic logic [PN_W-1:0] pick_ipa_tag();
+    return {9'd0, 9'd1, 9'd2, 9'($urandom_range(7))};
+  endfunction
+
+  function automatic ent_t random_entry(table_e tab);
+    ent_t e;
+    logic [1:0] modes[3] = '{MODE_HOST, MODE_NESTED, MODE_S2OFF};
+    e.tab = tab;
+    e.mode = modes[$urandom_range(2)];
+    e.vmid = (e.mode == MODE_HOST) ? 16'd0 : 16'($urandom_range(2, 1));
+    e.tagid = 12'($urandom_range(4, 3));
+    e.root = $urandom_range(1) ? 36'h000AB_CDE1 : 36'h000AB_CDE2;
+    e.page = pick_page();
+    e.level = 2'($urandom_range(2));
+    e.pa = {$urandom(), 4'($urandom())};
+    e.ipa = pick_ipa_tag();
+    e.sig = 32'd1 << $urandom_range(31);
+    e.s2blk = ($urandom_range(9) == 0);
+    e.wun = 3'($urandom());
+    e.perm = 3'($urandom());
+    e.mt = 3'($urandom_range(4));
+    if (tab != T_S1) begin
+      e.mode = MODE_NESTED;
+      e.vmid = 16'($urandom_range(2, 1));
+    end
+    e.killed = NEVER;
+    return e;
+  endfunction
+
+  // Equal keys, so a second live fill would shadow the first
+  function automatic bit same_key(ent_t a, ent_t b);
+    if (a.tab != b.tab || a.level != b.level || a.vmid != b.vmid) return 0;
+    if (a.tab == T_S1)
+      return a.mode == b.mode && a.tagid == b.tagid && a.root == b.root && prefix_eq(
+          a.page, b.page, a.level
+      );
+    if (a.tab == T_S2) return prefix_eq(a.page, b.page, a.level);
+    return size_eq(a.page, b.page, a.level) || size_eq(a.page, b.page, b.level);
+  endfunction
+
+  // Match against a lookup key
+  function automatic bit key_match(ent_t e, table_e tab, logic [S1K_W-1:0] key,
+                                   logic [VMID_W-1:0] vmid, logic [PN_W-1:0] ipa);
+    if (e.tab != tab) return 0;
+    if (tab == T_S1)
+      return e.mode == key[S1F_MODE_LSB+:MODE_W] && e.vmid == key[S1F_VMID_LSB+:VMID_W] &&
+          e.tagid == key[S1F_TAGID_LSB+:TAGID_W] && e.root == key[S1F_ROOT_LSB+:PN_W] &&
+          prefix_eq(
+          e.page, key[S1F_VPN_LSB+:PN_W], e.level
+      );
+    if (tab == T_S2) return e.vmid == vmid && prefix_eq(e.page, ipa, e.level);
+    return e.vmid == vmid && size_eq(e.page, ipa, e.level);
+  endfunction
+
+  // A live entry with the fill's key makes the store drop the fill
+  function automatic bit held_live(ent_t e);
+    foreach (model[i]) if (model[i].killed == NEVER && same_key(model[i], e)) return 1;
+    return 0;
+  endfunction
+
+  function automatic int live_count(table_e tab);
+    int n;
+    n = 0;
+    foreach (model[i]) if (model[i].tab == tab && model[i].killed == NEVER) n++;
+    return n;
+  endfunction
+
+  // Packing of fills
+  function automatic logic [S1F_W-1:0] pack_s1(ent_t e);
+    logic [S1F_W-1:0] f;
+    f = '0;
+    f[S1F_MODE_LSB+:MODE_W] = e.mode;
+    f[S1F_VMID_LSB+:VMID_W] = e.vmid;
+    f[S1F_TAGID_LSB+:TAGID_W] = e.tagid;
+    f[S1F_ROOT_LSB+:PN_W] = e.root;
+    f[S1F_VPN_LSB+:PN_W] = e.page;
+    f[S1F_DATA_LSB+S1R_LEVEL_LSB+:2] = e.level;
+    f[S1F_DATA_LSB+S1R_PA_LSB+:PN_W] = e.pa;
+    f[S1F_DATA_LSB+S1R_IPA_LSB+:PN_W] = e.ipa;
+    f[S1F_DATA_LSB+S1R_SIG_LSB+:SIG_W] = e.sig;
+    f[S1F_DATA_LSB+S1R_S2BLK_LSB] = e.s2blk;
+    f[S1F_DATA_LSB+S1R_W_LSB] = e.wun[0];
+    f[S1F_DATA_LSB+S1R_U_LSB] = e.wun[1];
+    f[S1F_DATA_LSB+S1R_NX_LSB] = e.wun[2];
+    f[S1F_DATA_LSB+S1R_S2PERM_LSB+:3] = e.perm;
+    return f;
+  endfunction
+
+  function automatic logic [S2F_W-1:0] pack_s2(ent_t e);
+    logic [S2F_W-1:0] f;
+    f[S2F_VMID_LSB+:VMID_W] = e.vmid;
+    f[S2F_IPA_LSB+:PN_W] = e.page;
+    f[S2F_LEVEL_LSB+:2] = e.level;
+    f[S2F_PA_LSB+:PN_W] = e.pa;
+    return f;
+  endfunction
+
+  function automatic logic [NTF_W-1:0] pack_nt(ent_t e);
+    logic [NTF_W-1:0] f;
+    f[NTF_VMID_LSB+:VMID_W] = e.vmid;
+    f[NTF_IPA_LSB+:PN_W] = e.page;
+    f[NTF_PPN_LSB+:PN_W] = e.pa;
+    f[NTF_SIZE_LSB+:SIZE_W] = e.level;
+    f[NTF_PERM_LSB+:3] = e.perm;
+    f[NTF_MT_LSB+:MT_W] = e.mt;
+    return f;
+  endfunction
+
+  // Expected S1 response of an entry
+  function automatic logic [S1R_W_TOTAL-1:0] s1_data(ent_t e);
+    logic [S1F_W-1:0] f;
+    f = pack_s1(e);
+    f[S1F_DATA_LSB] = 1'b1;
+    return f[S1F_DATA_LSB+:S1R_W_TOTAL];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Epochs: the receiver takes a batch's epoch at its first descriptor,
+  // the walker only after its last
+  logic [EPOCH_W-1:0] rx_epoch;
+  logic [EPOCH_W-1:0] walker_epoch;
+  bit last_single;
+  logic [INVD_W-1:0] last_desc;
+
+  function automatic bit fill_accepted(ent_t e, logic [EPOCH_W-1:0] ep, bit bc_now, bit first_now,
+                                       logic [INVD_W-1:0] desc_now, bit single_now,
+                                       logic [EPOCH_W-1:0] epoch_now);
+    logic [EPOCH_W-1:0] cur;
+    bit single;
+    logic [INVD_W-1:0] d;
+    cur = (bc_now && first_now) ? epoch_now : rx_epoch;
+    single = (bc_now && first_now) ? single_now : last_single;
+    d = (bc_now && first_now) ? desc_now : last_desc;
+    if (ep == cur || ep == cur + 3'd1) return 1;
+    if (ep == cur - 3'd1) return single && !covers(e, d);
+    return 0;
+  endfunction
+
+  // Keep a fill that passes the epoch rule and whose key no live entry holds
+  task automatic take_fill(ent_t e, logic [EPOCH_W-1:0] ep, longint now);
+    e.filled = now;
+    if (!fill_accepted(e, ep, bc_valid, bc_first, bc_desc, bc_single, bc_epoch)) begin
+      n_fill_drop++;
+    end else if (held_live(e)) begin
+      // Replacement may already have removed the held entry in the wide phase
+      n_fill_dup++;
+      if (wide) model.push_back(e);
+    end else begin
+      model.push_back(e);
+      n_fill_ok++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Lookups in flight, checked two cycles after issue
+  typedef struct {
+    longint issued;
+    bit s1;
+    logic [S1K_W-1:0] key;
+    bit s2;
+    logic [VMID_W-1:0] vmid;
+    logic [PN_W-1:0] ipa;
+    bit expect_miss;
+    logic [2:0] miss_mask;
+  } lk_t;
+  lk_t lk_q[$];
+
+  // Check one structure's answer
+  task automatic check_answer(table_e tab, lk_t l, bit hit, logic [1:0] level, ent_t got);
+    int sure_level;
+    bit any_sure;
+    bit found;
+    any_sure = 0;
+    sure_level = -1;
+    found = 0;
+    foreach (model[i]) begin
+      ent_t e;
+      e = model[i];
+      if (!key_match(e, tab, l.key, l.vmid, l.ipa)) continue;
+      if (e.filled < l.issued && e.killed > l.issued) begin
+        any_sure = 1;
+        if (int'(e.level) > sure_level) sure_level = int'(e.level);
+      end
+      if (hit && e.filled < l.issued && e.killed >= l.issued && e.level == level) begin
+        if (tab == T_S1 && s1_data(e) == s1_data(got)) found = 1;
+        if (tab == T_S2 && e.pa == got.pa) found = 1;
+        if (tab == T_NT && e.pa == got.pa && e.perm == got.perm && e.mt == got.mt) found = 1;
+      end
+    end
+    if (hit && l.miss_mask[tab])
+      fail($sformatf("table %0d hit on an entry with a parity error", tab));
+    if (hit && !found) fail($sformatf("table %0d hit with data of no live entry", tab));
+    if (hit && tab != T_NT && strict && int'(level) < sure_level)
+      fail($sformatf("table %0d answered level %0d, deepest live is %0d", tab, level, sure_level));
+    if (!hit && any_sure && strict && !l.expect_miss && count_check)
+      fail($sformatf("table %0d missed a live entry", tab));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus state
+  int bc_left;
+  int bc_total;
+  int ack_due;
+  int ack_window;
+  logic [EPOCH_W-1:0] batch_epoch;
+  lk_t forced_q[$];
+  bit forced_fill;
+  ent_t forced_fill_ent;
+  bit forced_bc;
+  logic [INVD_W-1:0] forced_bc_desc;
+  bit count_check = 1;
+  int ras_expect;
+  logic [PN_W-1:0] ras_pages[$];
+  int ras_wait;
+
+  function automatic logic [INVD_W-1:0] random_desc();
+    logic [INVD_W-1:0] d;
+    d = '0;
+    d[INVD_TYPE_LSB+:INV_TYPE_W] = 4'($urandom_range(8));
+    if ($urandom_range(9) == 0) d[INVD_TYPE_LSB+:INV_TYPE_W] = 4'($urandom_range(15, 8));
+    d[INVD_VMID_LSB+:VMID_W] = 16'($urandom_range(2));
+    d[INVD_TAGID_LSB+:TAGID_W] = 12'($urandom_range(4, 3));
+    d[INVD_PAGE_LSB+:PN_W] = $urandom_range(1) ? pick_ipa_tag() : pick_page();
+    return d;
+  endfunction
+
+  task automatic reset_models();
+    model.delete();
+    forced_fill = 0;
+    forced_bc   = 0;
+    lk_q.delete();
+    rx_epoch = 0;
+    walker_epoch = 0;
+    last_single = 0;
+    last_desc = '0;
+    bc_left = 0;
+    ack_due = 0;
+    forced_q.delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cycle loop
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (inv_ack || ras_valid || s1_rsp[S1R_HIT_LSB] || s2_rsp[S2R_NHIT_LSB] || s2_rsp[S2R_WHIT_LSB])
+        fail("output high in reset");
+      reset_models();
+      s1_lk_valid <= 0;
+      s2_lk_valid <= 0;
+      s1_fill_valid <= 0;
+      s2wc_fill_valid <= 0;
+      ntlb_fill_valid <= 0;
+      bc_valid <= 0;
+    end else begin
+      longint now;
+      longint next;
+      cycle++;
+      now  = cycle;
+      next = cycle + 1;
+
+      // Check acknowledgments
+      if (inv_ack) begin
+        if (ack_due == 0) fail("acknowledgment without a batch");
+        ack_due--;
+      end
+      if (ack_due > 0) begin
+        ack_window--;
+        if (ack_window < 0) fail("acknowledgment late");
+      end
+
+      // Check error events
+      if (ras_valid) begin
+        bit known;
+        known = 0;
+        foreach (ras_pages[i])
+        if (ras_event[RASE_ADDR_LSB+PAGE_SHIFT+:PN_W] == ras_pages[i]) known = 1;
+        if (ras_expect == 0) fail("unexpected error event");
+        if (ras_event[RASE_CLASS_LSB+:RAS_CLASS_W] != RAS_PWC_PARITY || !known)
+          fail("error event payload");
+        ras_expect--;
+        n_perr++;
+      end
+      if (ras_expect > 0) begin
+        ras_wait--;
+        if (ras_wait < 0) fail("parity error never reported");
+      end
+
+      // Check answers due in this cycle
+      while (lk_q.size() > 0 && lk_q[0].issued + PWC_LAT == now) begin
+        lk_t  l;
+        ent_t g;
+        l = lk_q.pop_front();
+        if (l.s1) begin
+          g = random_entry(T_S1);
+          g.level = s1_rsp[S1R_LEVEL_LSB+:2];
+          g.pa = s1_rsp[S1R_PA_LSB+:PN_W];
+          g.ipa = s1_rsp[S1R_IPA_LSB+:PN_W];
+          g.sig = s1_rsp[S1R_SIG_LSB+:SIG_W];
+          g.s2blk = s1_rsp[S1R_S2BLK_LSB];
+          g.wun = {s1_rsp[S1R_NX_LSB], s1_rsp[S1R_U_LSB], s1_rsp[S1R_W_LSB]};
+          g.perm = s1_rsp[S1R_S2PERM_LSB+:3];
+          check_answer(T_S1, l, s1_rsp[S1R_HIT_LSB], g.level, g);
+          if (s1_rsp[S1R_HIT_LSB]) n_s1_hit++;
+          else n_s1_miss++;
+        end
+        if (l.s2) begin
+          g.level = s2_rsp[S2R_WLEVEL_LSB+:2];
+          g.pa = s2_rsp[S2R_WPA_LSB+:PN_W];
+          check_answer(T_S2, l, s2_rsp[S2R_WHIT_LSB], g.level, g);
+          g.level = s2_rsp[S2R_NSIZE_LSB+:SIZE_W];
+          g.pa = s2_rsp[S2R_NPPN_LSB+:PN_W];
+          g.perm = s2_rsp[S2R_NPERM_LSB+:3];
+          g.mt = s2_rsp[S2R_NMT_LSB+:MT_W];
+          check_answer(T_NT, l, s2_rsp[S2R_NHIT_LSB], g.level, g);
+          if (s2_rsp[S2R_WHIT_LSB]) n_s2w_hit++;
+          if (s2_rsp[S2R_NHIT_LSB]) n_nt_hit++;
+          if (!s2_rsp[S2R_WHIT_LSB] && !s2_rsp[S2R_NHIT_LSB]) n_s2_miss++;
+        end
+      end
+
+      // The model and the arrays must hold the same number of live entries
+      if (strict && count_check) begin
+        if (live_count(
+                T_S1
+            ) != $countones(
+                u_dut.u_s1wc.pwc_valid
+            ) || live_count(
+                T_S2
+            ) != $countones(
+                u_dut.u_s2wc.pwc_valid
+            ) || live_count(
+                T_NT
+            ) != $countones(
+                u_dut.u_ntlb.pwc_valid
+            ))
+          fail($sformatf(
+               "live entries %0d/%0d/%0d, arrays hold %0d/%0d/%0d",
+               live_count(
+                   T_S1
+               ),
+               live_count(
+                   T_S2
+               ),
+               live_count(
+                   T_NT
+               ),
+               $countones(
+                   u_dut.u_s1wc.pwc_valid
+               ),
+               $countones(
+                   u_dut.u_s2wc.pwc_valid
+               ),
+               $countones(
+                   u_dut.u_ntlb.pwc_valid
+               )
+               ));
+      end
+
+      // Broadcast in this cycle: apply to the model
+      if (bc_valid) begin
+        foreach (model[i])
+        if (model[i].killed == NEVER && covers(model[i], bc_desc)) model[i].killed = now;
+        if (bc_first) begin
+          rx_epoch = bc_epoch;
+          last_single = bc_single;
+          last_desc = bc_desc;
+        end
+        if (bc_last) begin
+          walker_epoch = bc_epoch;
+          ack_due++;
+          ack_window = 4;
+        end
+        n_inv++;
+      end
+
+      // Fills in this cycle: apply to the model
+      if (s1_fill_valid) take_fill(fill_s1_ent, s1_fill_epoch, now);
+      if (s2wc_fill_valid) take_fill(fill_s2_ent, s2wc_fill_epoch, now);
+      if (ntlb_fill_valid) take_fill(fill_nt_ent, ntlb_fill_epoch, now);
+
+      // Prune entries dead for a while
+      for (int i = model.size() - 1; i >= 0; i--) begin
+        if (model[i].killed != NEVER && model[i].killed + 4 < now) model.delete(i);
+      end
+
+      // Drive the next cycle
+      s1_lk_valid <= 0;
+      s2_lk_valid <= 0;
+      s1_fill_valid <= 0;
+      s2wc_fill_valid <= 0;
+      ntlb_fill_valid <= 0;
+      bc_valid <= 0;
+      if (forced_fill) begin
+        case (forced_fill_ent.tab)
+          T_S1: begin
+            s1_fill_valid <= 1;
+            s1_fill <= pack_s1(forced_fill_ent);
+            s1_fill_epoch <= walker_epoch;
+            fill_s1_ent = forced_fill_ent;
+          end
+          T_S2: begin
+            s2wc_fill_valid <= 1;
+            s2wc_fill <= pack_s2(forced_fill_ent);
+            s2wc_fill_epoch <= walker_epoch;
+            fill_s2_ent = forced_fill_ent;
+          end
+          default: begin
+            ntlb_fill_valid <= 1;
+            ntlb_fill <= pack_nt(forced_fill_ent);
+            ntlb_fill_epoch <= walker_epoch;
+            fill_nt_ent = forced_fill_ent;
+          end
+        endcase
+        forced_fill = 0;
+      end
+      if (forced_bc) begin
+        bc_valid  <= 1;
+        bc_desc   <= forced_bc_desc;
+        bc_epoch  <= rx_epoch + 3'd1;
+        bc_first  <= 1;
+        bc_last   <= 1;
+        bc_single <= 1;
+        forced_bc = 0;
+        n_batches++;
+      end
+      if (forced_q.size() > 0) begin
+        lk_t l;
+        l = forced_q.pop_front();
+        l.issued = next;
+        s1_lk_valid <= l.s1;
+        s1_lk_key   <= l.key;
+        s2_lk_valid <= l.s2;
+        s2_lk_vmid  <= l.vmid;
+        s2_lk_ipa   <= l.ipa;
+        lk_q.push_back(l);
+      end else if (random_on) begin
+        lk_t  l;
+        ent_t k;
+        l.issued = next;
+        l.expect_miss = 0;
+        l.miss_mask = 3'b000;
+        l.s1 = ($urandom_range(99) < 70);
+        l.s2 = ($urandom_range(99) < 70);
+        k = random_entry(T_S1);
+        l.key = pack_s1(k);
+        l.key[S1F_VPN_LSB+:PN_W] = pick_page();
+        l.vmid = 16'($urandom_range(2, 1));
+        l.ipa = pick_page();
+        s1_lk_valid <= l.s1;
+        s1_lk_key   <= l.key[S1K_W-1:0];
+        s2_lk_valid <= l.s2;
+        s2_lk_vmid  <= l.vmid;
+        s2_lk_ipa   <= l.ipa;
+        if (l.s1 || l.s2) lk_q.push_back(l);
+
+        // Fills, fresh keys only while the arrays must not overflow
+        drive_fill(T_S1);
+        drive_fill(T_S2);
+        drive_fill(T_NT);
+
+        // Broadcast batches
+        if (bc_left == 0 && ack_due == 0 && $urandom_range(99) < 3) begin
+          bc_total = $urandom_range(4, 1);
+          bc_left = bc_total;
+          batch_epoch = rx_epoch + 3'd1;
+          n_batches++;
+        end
+        if (bc_left > 0) begin
+          bc_valid  <= 1;
+          bc_desc   <= random_desc();
+          bc_epoch  <= batch_epoch;
+          bc_first  <= (bc_left == bc_total);
+          bc_last   <= (bc_left == 1);
+          bc_single <= (bc_total == 1);
+          bc_left--;
+        end
+      end
+    end
+  end
+
+  // Fill payloads as model records
+  ent_t fill_s1_ent;
+  ent_t fill_s2_ent;
+  ent_t fill_nt_ent;
+
+  task automatic drive_fill(table_e tab);
+    ent_t e;
+    bit clash;
+    logic [EPOCH_W-1:0] ep;
+    int r;
+    if ($urandom_range(99) >= 25) return;
+    e = random_entry(tab);
+    if (tab == T_NT) e.level = 2'($urandom_range(2));
+    clash = 0;
+    foreach (model[i]) if (model[i].killed == NEVER && same_key(model[i], e)) clash = 1;
+    if (!wide && ((clash && $urandom_range(99) < 70) || live_count(tab) >= ENTRIES - 4)) return;
+    r  = $urandom_range(99);
+    ep = walker_epoch;
+    if (r < 10) ep = walker_epoch - 3'd1;
+    else if (r < 13) ep = walker_epoch - 3'd2;
+    case (tab)
+      T_S1: begin
+        s1_fill_valid <= 1;
+        s1_fill <= pack_s1(e);
+        s1_fill_epoch <= ep;
+        fill_s1_ent = e;
+      end
+      T_S2: begin
+        s2wc_fill_valid <= 1;
+        s2wc_fill <= pack_s2(e);
+        s2wc_fill_epoch <= ep;
+        fill_s2_ent = e;
+      end
+      default: begin
+        ntlb_fill_valid <= 1;
+        ntlb_fill <= pack_nt(e);
+        ntlb_fill_epoch <= ep;
+        fill_nt_ent = e;
+      end
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Parity injection through the arrays
+  task automatic wait_quiet(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // A record with a key far from every other one
+  function automatic ent_t wild_entry(table_e tab, logic [VMID_W-1:0] vmid);
+    ent_t e;
+    e = random_entry(tab);
+    e.mode = MODE_NESTED;
+    e.vmid = vmid;
+    e.root = {$urandom(), 4'($urandom())};
+    e.page = {$urandom(), 4'($urandom())};
+    if (tab != T_NT) e.level = 2'd2;
+    return e;
+  endfunction
+
+  // Fill one record through the port and wait until it is written
+  task automatic direct_fill(ent_t e);
+    @(negedge clk);
+    forced_fill = 1;
+    forced_fill_ent = e;
+    wait_quiet(3);
+  endtask
+
+  // Broadcast one descriptor as a batch of one and wait for the acknowledgment
+  task automatic direct_bc(logic [INVD_W-1:0] d);
+    @(negedge clk);
+    forced_bc = 1;
+    forced_bc_desc = d;
+    wait_quiet(4);
+    if (ack_due != 0) fail("no acknowledgment of a single descriptor");
+  endtask
+
+  // Array slot holding a record
+  function automatic int find_slot(ent_t e);
+    for (int i = 0; i < ENTRIES; i++) begin
+      case (e.tab)
+        T_S1: if (u_dut.u_s1wc.pwc_entry[i] == (pack_s1(e) | (S1F_W'(1) << S1F_DATA_LSB))) return i;
+        T_S2: if (u_dut.u_s2wc.pwc_entry[i] == pack_s2(e)) return i;
+        default: if (u_dut.u_ntlb.pwc_entry[i] == pack_nt(e)) return i;
+      endcase
+    end
+    return -1;
+  endfunction
+
+  function automatic bit slot_valid(table_e tab, int idx);
+    case (tab)
+      T_S1: return u_dut.u_s1wc.pwc_valid[idx];
+      T_S2: return u_dut.u_s2wc.pwc_valid[idx];
+      default: return u_dut.u_ntlb.pwc_valid[idx];
+    endcase
+  endfunction
+
+  // Lookup of the key now held in a slot, expecting a parity miss
+  function automatic lk_t slot_lookup(table_e tab, int idx, output logic [PN_W-1:0] page);
+    lk_t l;
+    logic [S1F_W-1:0] word1;
+    logic [S2F_W-1:0] word2;
+    logic [NTF_W-1:0] word3;
+    l.s1 = 0;
+    l.s2 = 0;
+    l.key = '0;
+    l.vmid = '0;
+    l.ipa = '0;
+    l.expect_miss = 1;
+    l.miss_mask = 3'b001 << tab;
+    case (tab)
+      T_S1: begin
+        word1 = u_dut.u_s1wc.pwc_entry[idx];
+        l.key = word1[S1K_W-1:0];
+        l.s1  = 1;
+        page  = word1[S1F_VPN_LSB+:PN_W];
+      end
+      T_S2: begin
+        word2  = u_dut.u_s2wc.pwc_entry[idx];
+        l.vmid = word2[S2F_VMID_LSB+:VMID_W];
+        l.ipa  = word2[S2F_IPA_LSB+:PN_W];
+        l.s2   = 1;
+        page   = l.ipa;
+      end
+      default: begin
+        word3  = u_dut.u_ntlb.pwc_entry[idx];
+        l.vmid = word3[NTF_VMID_LSB+:VMID_W];
+        l.ipa  = word3[NTF_IPA_LSB+:PN_W];
+        l.s2   = 1;
+        page   = l.ipa;
+      end
+    endcase
+    return l;
+  endfunction
+
+  // Look up the key now held in a slot and expect a parity miss
+  task automatic probe_slot(table_e tab, int idx);
+    logic [PN_W-1:0] page;
+    @(negedge clk);
+    forced_q.push_back(slot_lookup(tab, idx, page));
+    ras_pages.delete();
+    ras_pages.push_back(page);
+    ras_expect = 1;
+    ras_wait   = 8;
+    wait_quiet(7);
+    if (ras_expect != 0) fail("parity error not reported");
+    if (slot_valid(tab, idx))
+      fail($sformatf("corrupted slot %0d of table %0d still valid", idx, tab));
+    n_cleared++;
+  endtask
+
+  // Flip one stored bit, or the parity bit, of a slot
+  task automatic flip_slot(table_e tab, int idx, bit parity_only);
+    int pos;
+    case (tab)
+      T_S1: begin
+        pos = $urandom_range(S1F_W - 1);
+        if (parity_only) u_dut.u_s1wc.pwc_parity[idx] = !u_dut.u_s1wc.pwc_parity[idx];
+        else u_dut.u_s1wc.pwc_entry[idx][pos] = !u_dut.u_s1wc.pwc_entry[idx][pos];
+      end
+      T_S2: begin
+        pos = $urandom_range(S2F_W - 1);
+        if (parity_only) u_dut.u_s2wc.pwc_parity[idx] = !u_dut.u_s2wc.pwc_parity[idx];
+        else u_dut.u_s2wc.pwc_entry[idx][pos] = !u_dut.u_s2wc.pwc_entry[idx][pos];
+      end
+      default: begin
+        pos = $urandom_range(NTF_W - 1);
+        if (parity_only) u_dut.u_ntlb.pwc_parity[idx] = !u_dut.u_ntlb.pwc_parity[idx];
+        else u_dut.u_ntlb.pwc_entry[idx][pos] = !u_dut.u_ntlb.pwc_entry[idx][pos];
+      end
+    endcase
+  endtask
+
+  // Corrupt four records per structure and look them all up back to back,
+  // so that errors of one structure meet in the event queue
+  task automatic parity_burst(int base);
+    int idx[3][4];
+    ent_t e[3][4];
+    lk_t l;
+    lk_t l2;
+    logic [PN_W-1:0] page;
+    ras_pages.delete();
+    for (int t = 0; t < 3; t++) begin
+      for (int k = 0; k < 4; k++) begin
+        e[t][k] = wild_entry(table_e'(t), 16'(base + 4 * t + k));
+        direct_fill(e[t][k]);
+        idx[t][k] = find_slot(e[t][k]);
+        if (idx[t][k] < 0) fail("burst record not found in the array");
+      end
+    end
+    @(negedge clk);
+    for (int t = 0; t < 3; t++) for (int k = 0; k < 4; k++) flip_slot(table_e'(t), idx[t][k], 0);
+
+    // Look up S1WC and S2WC records together, then the NTLB records
+    for (int k = 0; k < 4; k++) begin
+      l = slot_lookup(T_S1, idx[0][k], page);
+      ras_pages.push_back(page);
+      l2 = slot_lookup(T_S2, idx[1][k], page);
+      ras_pages.push_back(page);
+      l.s2 = 1;
+      l.vmid = l2.vmid;
+      l.ipa = l2.ipa;
+      l.miss_mask = 3'b011;
+      forced_q.push_back(l);
+    end
+    for (int k = 0; k < 4; k++) begin
+      l = slot_lookup(T_NT, idx[2][k], page);
+      ras_pages.push_back(page);
+      forced_q.push_back(l);
+    end
+    ras_expect = 12;
+    ras_wait   = 40;
+    wait_quiet(30);
+    if (ras_expect != 0) fail($sformatf("%0d burst parity errors not reported", ras_expect));
+    for (int t = 0; t < 3; t++) begin
+      for (int k = 0; k < 4; k++) begin
+        if (slot_valid(table_e'(t), idx[t][k])) fail("burst slot still valid");
+        foreach (model[i]) if (same_key(model[i], e[t][k])) model[i].killed = cycle;
+      end
+    end
+    n_cleared += 12;
+  endtask
+
+  // Flip one stored bit, or the parity bit, of a valid slot
+  task automatic inject(table_e tab, int k, bit parity_only);
+    ent_t e;
+    int   idx;
+    e = wild_entry(tab, 16'h1000 + 16'(k));
+    direct_fill(e);
+    idx = find_slot(e);
+    if (idx < 0 || !slot_valid(tab, idx)) fail("filled record not found in the array");
+    @(negedge clk);
+    flip_slot(tab, idx, parity_only);
+    probe_slot(tab, idx);
+    foreach (model[i]) if (model[i].tab == tab && same_key(model[i], e)) model[i].killed = cycle;
+  endtask
+
+  // Invalidate a record, then turn its valid bit back on
+  task automatic resurrect(table_e tab, int k);
+    ent_t e;
+    int idx;
+    logic [INVD_W-1:0] d;
+    e = wild_entry(tab, 16'h2000 + 16'(k));
+    direct_fill(e);
+    idx = find_slot(e);
+    if (idx < 0) fail("filled record not found in the array");
+    d = '0;
+    d[INVD_TYPE_LSB+:INV_TYPE_W] = INV_S2_VMID;
+    d[INVD_VMID_LSB+:VMID_W] = e.vmid;
+    direct_bc(d);
+    if (slot_valid(tab, idx)) fail("by-VMID invalidation left the record valid");
+    @(negedge clk);
+    case (tab)
+      T_S1: u_dut.u_s1wc.pwc_valid[idx] = 1'b1;
+      T_S2: u_dut.u_s2wc.pwc_valid[idx] = 1'b1;
+      default: u_dut.u_ntlb.pwc_valid[idx] = 1'b1;
+    endcase
+    probe_slot(tab, idx);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  initial begin
+    int unsigned phase_len;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("cycles=%d", run_cycles));
+    void'($urandom(seed));
+    phase_len = run_cycles / 4;
+    $display("tb_pwc: seed %0d, %0d cycles", seed, run_cycles);
+    random_on = 0;
+    strict = 1;
+    wide = 0;
+    @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Strict phase, every live entry must be found
+    $display("tb_pwc: strict phase");
+    random_on = 1;
+    while (cycle < phase_len) @(posedge clk);
+
+    // Parity phase on records with far-apart keys
+    $display("tb_pwc: parity phase");
+    random_on   = 0;
+    count_check = 0;
+    wait_quiet(8);
+    for (int k = 0; k < 24; k++) inject(table_e'(k % 3), k, (k % 4 == 3));
+    $display("tb_pwc: resurrection phase");
+    for (int k = 0; k < 6; k++) resurrect(table_e'(k % 3), k);
+    $display("tb_pwc: parity burst");
+    parity_burst(16'h3000);
+    strict = 0;
+
+    // Reset in mid-traffic, then the first lookup must miss
+    $display("tb_pwc: reset in mid-traffic");
+    random_on = 1;
+    wait_quiet(200);
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_quiet(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+    strict = 1;
+    count_check = 1;
+    while (cycle < 2 * phase_len) @(posedge clk);
+    strict = 0;
+
+    // Wide phase, replacement under pressure
+    $display("tb_pwc: wide phase");
+    wide = 1;
+    random_on = 1;
+    while (cycle < 4 * phase_len) begin
+      @(posedge clk);
+      if (cycle % 5000 == 0) $display("tb_pwc: cycle %0d", cycle);
+    end
+    random_on = 0;
+    wait_quiet(10);
+
+    $display("tb_pwc: s1 hits %0d misses %0d, s2wc hits %0d, ntlb hits %0d, s2 misses %0d",
+             n_s1_hit, n_s1_miss, n_s2w_hit, n_nt_hit, n_s2_miss);
+    $display(
+        "tb_pwc: fills kept %0d dropped %0d duplicate %0d, descriptors %0d in %0d batches, parity %0d",
+        n_fill_ok, n_fill_drop, n_fill_dup, n_inv, n_batches, n_perr);
+    if (n_s1_hit < 100 || n_s2w_hit < 100 || n_nt_hit < 100 || n_fill_drop == 0 || n_fill_dup == 0 || n_perr < 42)
+      fail("scenarios not all exercised");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    repeat (1000000) @(posedge clk);
+    $display("TEST FAILED: watchdog");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/pst_ras.v
+dv/unit/ras/tb_ras.sv

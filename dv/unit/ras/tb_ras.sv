@@ -1,0 +1,294 @@
+// Error collection testbench
+
+module tb_ras;
+
+  `include "pst_defs.vh"
+
+  parameter int NUM_CORES = 8;
+  parameter int NUM_SLICES = 4;
+  localparam int NUM_TLBS = 2 * NUM_CORES;
+  localparam int NUM_SRC = NUM_TLBS + NUM_SLICES + 4;
+  localparam int NC = RAS_NUM_CLASSES;
+  localparam longint CNT_MAX = 64'hFFFF_FFFF;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = !clk;
+  initial #1 rst_n = 1'b0;
+
+  // Inputs, one valid and event per source position
+  logic [NUM_SRC-1:0] ev_valid;
+  logic [RASE_W-1:0] ev_data[NUM_SRC];
+  logic [NUM_TLBS*RASE_W-1:0] l1_event;
+  logic [NUM_SLICES*RASE_W-1:0] slice_event;
+  logic [NC-1:0] irq_enable;
+  logic [NC-1:0] irq_clear;
+  logic log_clear;
+  logic [NC-1:0] count_clear;
+
+  // Outputs
+  logic [NC-1:0] irq_status;
+  logic log_valid;
+  logic log_overflow;
+  logic [RAS_CLASS_W-1:0] log_class;
+  logic [RAS_SRC_W-1:0] log_src;
+  logic [CORE_W-1:0] log_core;
+  logic [PA_W-1:0] log_addr;
+  logic [NC*RAS_CNT_W-1:0] counts;
+  logic err_irq;
+
+  always_comb begin
+    for (int i = 0; i < NUM_TLBS; i++) l1_event[i*RASE_W+:RASE_W] = ev_data[i];
+    for (int i = 0; i < NUM_SLICES; i++) slice_event[i*RASE_W+:RASE_W] = ev_data[NUM_TLBS+i];
+  end
+
+  pst_ras #(
+      .NUM_CORES (NUM_CORES),
+      .NUM_SLICES(NUM_SLICES)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .l1_valid(ev_valid[NUM_TLBS-1:0]),
+      .l1_event(l1_event),
+      .slice_valid(ev_valid[NUM_TLBS+:NUM_SLICES]),
+      .slice_event(slice_event),
+      .pwc_valid(ev_valid[NUM_TLBS+NUM_SLICES]),
+      .pwc_event(ev_data[NUM_TLBS+NUM_SLICES]),
+      .walk_valid(ev_valid[NUM_TLBS+NUM_SLICES+1]),
+      .walk_event(ev_data[NUM_TLBS+NUM_SLICES+1]),
+      .csr_valid(ev_valid[NUM_TLBS+NUM_SLICES+2]),
+      .csr_event(ev_data[NUM_TLBS+NUM_SLICES+2]),
+      .sdn_valid(ev_valid[NUM_TLBS+NUM_SLICES+3]),
+      .sdn_event(ev_data[NUM_TLBS+NUM_SLICES+3]),
+      .csr_irq_enable(irq_enable),
+      .csr_irq_clear(irq_clear),
+      .csr_log_clear(log_clear),
+      .csr_count_clear(count_clear),
+      .irq_status(irq_status),
+      .log_valid(log_valid),
+      .log_overflow(log_overflow),
+      .log_class(log_class),
+      .log_src(log_src),
+      .log_core(log_core),
+      .log_addr(log_addr),
+      .counts(counts),
+      .err_irq(err_irq)
+  );
+
+  function automatic logic [RAS_SRC_W-1:0] src_of(int pos);
+    if (pos < NUM_TLBS) return RAS_SRC_L1;
+    if (pos < NUM_TLBS + NUM_SLICES) return RAS_SRC_L2;
+    case (pos - NUM_TLBS - NUM_SLICES)
+      0: return RAS_SRC_PWC;
+      1: return RAS_SRC_WALK;
+      2: return RAS_SRC_CSR;
+      default: return RAS_SRC_SDN;
+    endcase
+  endfunction
+
+  int unsigned seed = 1;
+  int unsigned run_cycles = 20000;
+  longint cycle;
+  int unsigned density = 5;
+
+  task automatic fail(input string msg);
+    $display("TEST FAILED: %s (cycle %0d)", msg, cycle);
+    $finish;
+  endtask
+
+  // Reference state. A counter reads the events up to two cycles back, and a
+  // clear drops the event counts still on their way.
+  longint m_count[NC];
+  int m_inc_pipe[NC];
+  logic [NC-1:0] m_status;
+  bit m_irq;
+  bit m_log_valid;
+  bit m_log_overflow;
+  logic [RASE_W-1:0] m_log_cands[$];
+  logic [RAS_SRC_W-1:0] m_log_srcs[$];
+  bit m_log_fresh;
+  logic [RASE_W-1:0] m_log_event;
+  logic [RAS_SRC_W-1:0] m_log_src;
+
+  int unsigned n_events, n_saturated, n_overflow, n_logs, n_irq;
+
+  task automatic reset_models();
+    for (int k = 0; k < NC; k++) begin
+      m_count[k] = 0;
+      m_inc_pipe[k] = 0;
+    end
+    m_status = '0;
+    m_irq = 0;
+    m_log_valid = 0;
+    m_log_overflow = 0;
+    m_log_fresh = 0;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (err_irq || log_valid || irq_status != 0 || counts != 0)
+        fail("outputs not cleared in reset");
+      reset_models();
+      ev_valid <= '0;
+      irq_clear <= '0;
+      log_clear <= 0;
+      count_clear <= '0;
+    end else begin
+      int inc_now[NC];
+      int n_now;
+      cycle++;
+
+      // Check outputs against the reference
+      for (int k = 0; k < NC; k++) begin
+        if (counts[k*RAS_CNT_W+:RAS_CNT_W] != m_count[k][31:0])
+          fail($sformatf(
+               "class %0d count %0d, expected %0d", k, counts[k*RAS_CNT_W+:RAS_CNT_W], m_count[k]));
+      end
+      if (irq_status != m_status)
+        fail($sformatf("irq status %h, expected %h", irq_status, m_status));
+      if (err_irq != m_irq) fail("interrupt line");
+      if (log_valid != m_log_valid || log_overflow != m_log_overflow)
+        fail($sformatf(
+             "log valid %0d overflow %0d, expected %0d %0d",
+             log_valid,
+             log_overflow,
+             m_log_valid,
+             m_log_overflow
+             ));
+      if (m_log_valid && m_log_fresh) begin
+        bit ok;
+        ok = 0;
+        foreach (m_log_cands[i]) begin
+          if (log_class == m_log_cands[i][RASE_CLASS_LSB+:RAS_CLASS_W] &&
+              log_core == m_log_cands[i][RASE_CORE_LSB+:CORE_W] &&
+              log_addr == m_log_cands[i][RASE_ADDR_LSB+:PA_W] && log_src == m_log_srcs[i])
+            ok = 1;
+        end
+        if (!ok) fail("logged event is none of the first cycle's events");
+        m_log_event = {log_addr, log_core, log_class};
+        m_log_src   = log_src;
+        m_log_fresh = 0;
+        n_logs++;
+      end else if (m_log_valid) begin
+        if ({log_addr, log_core, log_class} != m_log_event || log_src != m_log_src)
+          fail("log changed while held");
+      end
+      if (err_irq) n_irq++;
+
+      // Advance the reference by this cycle's inputs
+      n_now = 0;
+      for (int k = 0; k < NC; k++) inc_now[k] = 0;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (ev_valid[s]) begin
+          inc_now[ev_data[s][RASE_CLASS_LSB+:RAS_CLASS_W]]++;
+          n_now++;
+        end
+      end
+      n_events += n_now;
+      m_irq = |(m_status & irq_enable);
+      m_status = (m_status & ~irq_clear);
+      for (int k = 0; k < NC; k++) if (inc_now[k] > 0) m_status[k] = 1'b1;
+      for (int k = 0; k < NC; k++) begin
+        if (count_clear[k]) begin
+          m_count[k] = 0;
+        end else begin
+          m_count[k] += m_inc_pipe[k];
+          if (m_count[k] > CNT_MAX) begin
+            m_count[k] = CNT_MAX;
+            n_saturated++;
+          end
+        end
+        m_inc_pipe[k] = inc_now[k];
+      end
+      if (n_now > 0 && (!m_log_valid || log_clear)) begin
+        m_log_valid = 1;
+        m_log_overflow = (n_now > 1);
+        m_log_fresh = 1;
+        m_log_cands.delete();
+        m_log_srcs.delete();
+        for (int s = 0; s < NUM_SRC; s++) begin
+          if (ev_valid[s]) begin
+            m_log_cands.push_back(ev_data[s]);
+            m_log_srcs.push_back(src_of(s));
+          end
+        end
+      end else if (log_clear) begin
+        m_log_valid = 0;
+        m_log_overflow = 0;
+      end else if (n_now > 0) begin
+        if (!m_log_overflow) n_overflow++;
+        m_log_overflow = 1;
+      end
+
+      // Drive the next cycle
+      for (int s = 0; s < NUM_SRC; s++) begin
+        logic [RASE_W-1:0] e;
+        e[RASE_CLASS_LSB+:RAS_CLASS_W] = 3'($urandom_range(NC - 1));
+        e[RASE_CORE_LSB+:CORE_W] = 3'($urandom_range(NUM_CORES - 1));
+        e[RASE_ADDR_LSB+:PA_W] = {$urandom(), 16'($urandom())};
+        ev_data[s]  <= e;
+        ev_valid[s] <= ($urandom_range(999) < density);
+      end
+      irq_clear   <= ($urandom_range(99) < 10) ? NC'($urandom()) : '0;
+      log_clear   <= ($urandom_range(99) < 3);
+      count_clear <= ($urandom_range(99) < 2) ? NC'(1 << $urandom_range(NC - 1)) : '0;
+      if ($urandom_range(99) < 2) irq_enable <= NC'($urandom());
+    end
+  end
+
+  // Sequence
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("cycles=%d", run_cycles));
+    void'($urandom(seed));
+    $display("tb_ras: seed %0d, %0d cycles", seed, run_cycles);
+    ev_valid   = '0;
+    irq_enable = '0;
+    @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Sparse events
+    $display("tb_ras: sparse events");
+    density = 5;
+    while (cycle < run_cycles / 4) @(posedge clk);
+
+    // Every source at once
+    $display("tb_ras: dense events");
+    density = 600;
+    while (cycle < run_cycles / 2) @(posedge clk);
+
+    // Counters close to the top, so they saturate
+    $display("tb_ras: saturation");
+    @(negedge clk);
+    for (int k = 0; k < NC; k++) begin
+      u_dut.ras_count[k*RAS_CNT_W+:RAS_CNT_W] = 32'hFFFF_FF00;
+      m_count[k] = 64'hFFFF_FF00;
+    end
+    while (cycle < 3 * run_cycles / 4) @(posedge clk);
+
+    // Reset in mid-traffic
+    $display("tb_ras: reset in mid-traffic");
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n   = 1'b1;
+    density = 20;
+    while (cycle < run_cycles) @(posedge clk);
+
+    $display("tb_ras: events %0d, logs %0d, overflows %0d, saturated %0d, irq cycles %0d",
+             n_events, n_logs, n_overflow, n_saturated, n_irq);
+    if (n_saturated == 0 || n_overflow == 0 || n_logs < 10 || n_irq == 0)
+      fail("scenarios not all exercised");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    repeat (1000000) @(posedge clk);
+    $display("TEST FAILED: watchdog");
+    $finish;
+  end
+
+endmodule

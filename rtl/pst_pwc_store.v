@@ -1,0 +1,190 @@
+// Walk-cache entry store
+
+module pst_pwc_store (
+    clk,
+    rst_n,
+    lk_valid,
+    lk_hit,
+    inv_clear,
+    fill_valid,
+    fill_entry,
+    entries,
+    valids,
+    rsp_hit,
+    rsp_entry,
+    perr_valid
+);
+
+  parameter ENTRIES = 64;
+  parameter ENTRY_W = 64;
+  parameter LEVELS = 4;
+
+  `include "pst_defs.vh"
+
+  localparam INDEX_W = $clog2(ENTRIES);
+
+  input clk;
+  input rst_n;
+  input lk_valid;
+  input [LEVELS*ENTRIES-1:0] lk_hit;
+  input [ENTRIES-1:0] inv_clear;
+  input fill_valid;
+  input [ENTRY_W-1:0] fill_entry;
+  output [ENTRIES*ENTRY_W-1:0] entries;
+  output [ENTRIES-1:0] valids;
+  output rsp_hit;
+  output [ENTRY_W-1:0] rsp_entry;
+  output perr_valid;
+
+  // Entry arrays
+  reg [ENTRY_W-1:0] pwc_entry[0:ENTRIES-1];
+  reg [ENTRIES-1:0] pwc_valid;
+  reg [ENTRIES-1:0] pwc_parity;
+  reg [ENTRIES-1:0] pwc_used;
+
+  // Lookup pipeline
+  reg pwc_lk_valid_s1;
+  reg [LEVELS*ENTRIES-1:0] pwc_hit_s1;
+  reg [ENTRIES-1:0] pwc_written_s1;
+  reg [ENTRIES-1:0] pwc_cleared_s1;
+  reg pwc_rsp_hit_s2;
+  reg [ENTRY_W-1:0] pwc_rsp_entry_s2;
+
+  integer lvl_idx;
+  integer sel_idx;
+  integer victim_idx;
+  integer vec_idx;
+  integer data_idx;
+
+  genvar g;
+  generate
+    for (g = 0; g < ENTRIES; g = g + 1) begin : g_flat
+      assign entries[g*ENTRY_W+:ENTRY_W] = pwc_entry[g];
+    end
+  endgenerate
+  assign valids = pwc_valid;
+
+  // Register the compare
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwc_lk_valid_s1 <= 1'b0;
+      pwc_hit_s1 <= {(LEVELS * ENTRIES) {1'b0}};
+    end else begin
+      pwc_lk_valid_s1 <= lk_valid;
+      pwc_hit_s1 <= lk_valid ? lk_hit : {(LEVELS * ENTRIES) {1'b0}};
+    end
+  end
+
+  // Entries rewritten or cleared since the compare answer a miss, because
+  // their data no longer belongs to the compared tag or was already reported.
+  wire [ENTRIES-1:0] pwc_stale_s1 = pwc_written_s1 | pwc_cleared_s1;
+
+  // Pick the deepest level that hit
+  reg [ENTRIES-1:0] pwc_level_vec_s1;
+  reg pwc_any_s1;
+
+  always @* begin
+    pwc_level_vec_s1 = {ENTRIES{1'b0}};
+    pwc_any_s1 = 1'b0;
+    for (lvl_idx = 0; lvl_idx < LEVELS; lvl_idx = lvl_idx + 1) begin
+      if (|(pwc_hit_s1[lvl_idx*ENTRIES+:ENTRIES] & ~pwc_stale_s1)) begin
+        pwc_level_vec_s1 = pwc_hit_s1[lvl_idx*ENTRIES+:ENTRIES] & ~pwc_stale_s1;
+        pwc_any_s1 = 1'b1;
+      end
+    end
+  end
+
+  // Select the lowest hit entry of that level
+  reg [INDEX_W-1:0] pwc_sel_s1;
+
+  always @* begin
+    pwc_sel_s1 = {INDEX_W{1'b0}};
+    for (sel_idx = ENTRIES - 1; sel_idx >= 0; sel_idx = sel_idx - 1) begin
+      if (pwc_level_vec_s1[sel_idx]) pwc_sel_s1 = sel_idx[INDEX_W-1:0];
+    end
+  end
+
+  // Check parity of the selected entry
+  wire [ENTRY_W-1:0] pwc_sel_entry_s1 = pwc_entry[pwc_sel_s1];
+  wire pwc_sel_ok_s1 = (^{pwc_valid[pwc_sel_s1], pwc_sel_entry_s1}) == pwc_parity[pwc_sel_s1];
+  wire pwc_hit_ok_s1 = pwc_lk_valid_s1 && pwc_any_s1 && pwc_sel_ok_s1;
+  wire pwc_perr_s1 = pwc_lk_valid_s1 && pwc_any_s1 && !pwc_sel_ok_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwc_rsp_hit_s2 <= 1'b0;
+    end else begin
+      pwc_rsp_hit_s2 <= pwc_hit_ok_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pwc_hit_ok_s1) pwc_rsp_entry_s2 <= pwc_sel_entry_s1;
+  end
+
+  assign rsp_hit = pwc_rsp_hit_s2;
+  assign rsp_entry = pwc_rsp_entry_s2;
+  assign perr_valid = pwc_perr_s1;
+
+  // Choose a victim, invalid entries first, then not recently used
+  reg [INDEX_W-1:0] pwc_victim;
+
+  always @* begin
+    pwc_victim = {INDEX_W{1'b0}};
+    for (victim_idx = ENTRIES - 1; victim_idx >= 0; victim_idx = victim_idx - 1) begin
+      if (!pwc_used[victim_idx]) pwc_victim = victim_idx[INDEX_W-1:0];
+    end
+    for (victim_idx = ENTRIES - 1; victim_idx >= 0; victim_idx = victim_idx - 1) begin
+      if (!pwc_valid[victim_idx]) pwc_victim = victim_idx[INDEX_W-1:0];
+    end
+  end
+
+  // Collect fills, clears and touches
+  reg [ENTRIES-1:0] pwc_fill_vec;
+  reg [ENTRIES-1:0] pwc_clear_vec;
+  reg [ENTRIES-1:0] pwc_touch_vec;
+  reg [ENTRIES-1:0] pwc_used_next;
+
+  always @* begin
+    pwc_fill_vec  = {ENTRIES{1'b0}};
+    pwc_clear_vec = {ENTRIES{1'b0}};
+    pwc_touch_vec = {ENTRIES{1'b0}};
+    for (vec_idx = 0; vec_idx < ENTRIES; vec_idx = vec_idx + 1) begin
+      pwc_fill_vec[vec_idx] = fill_valid && (pwc_victim == vec_idx[INDEX_W-1:0]);
+      pwc_clear_vec[vec_idx] = pwc_valid[vec_idx] && !pwc_fill_vec[vec_idx] &&
+          (inv_clear[vec_idx] || (pwc_perr_s1 && pwc_sel_s1 == vec_idx[INDEX_W-1:0]));
+      pwc_touch_vec[vec_idx] = pwc_fill_vec[vec_idx] || (pwc_hit_ok_s1 && pwc_sel_s1 == vec_idx[INDEX_W-1:0]);
+    end
+    pwc_used_next = pwc_used | pwc_touch_vec;
+    if (&pwc_used_next) pwc_used_next = pwc_touch_vec;
+  end
+
+  // Update valid and replacement state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwc_valid <= {ENTRIES{1'b0}};
+      pwc_used <= {ENTRIES{1'b0}};
+      pwc_written_s1 <= {ENTRIES{1'b0}};
+      pwc_cleared_s1 <= {ENTRIES{1'b0}};
+    end else begin
+      pwc_valid <= (pwc_valid & ~pwc_clear_vec) | pwc_fill_vec;
+      pwc_used <= pwc_used_next;
+      pwc_written_s1 <= pwc_fill_vec;
+      pwc_cleared_s1 <= pwc_clear_vec;
+    end
+  end
+
+  // Write entry data and parity. A clear flips the parity bit, so a valid bit
+  // that later flips back on is caught as a parity error.
+  always @(posedge clk) begin
+    for (data_idx = 0; data_idx < ENTRIES; data_idx = data_idx + 1) begin
+      if (pwc_fill_vec[data_idx]) begin
+        pwc_entry[data_idx]  <= fill_entry;
+        pwc_parity[data_idx] <= ^{1'b1, fill_entry};
+      end else if (pwc_clear_vec[data_idx]) begin
+        pwc_parity[data_idx] <= !pwc_parity[data_idx];
+      end
+    end
+  end
+
+endmodule
