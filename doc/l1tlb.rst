@@ -1,0 +1,346 @@
+L1 TLB
+======
+
+``pst_l1tlb`` is the per-core first-level TLB. Each core has two instances,
+an ITLB with 32 entries and one fetch port, and a DTLB with 48 entries and two
+data ports. Both are built from the same RTL. The entries sit in a fully
+associative flop array (``pst_l1_array``). A lookup takes two pipeline stages
+and a hit answers in the second cycle after acceptance. Misses park in
+per-port pending slots and are merged into an eight-entry miss queue
+(``pst_l1_missq``), which sends one request per 4 KiB page and context to the
+crossbar. Fills are written into the array in the cycle they arrive, and every
+waiting request is checked against the fill before it is answered.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - ITLB
+     - DTLB
+     - Meaning
+   * - ``ENTRIES``
+     - 32
+     - 48
+     - Array entries, at most 64
+   * - ``NUM_PORTS``
+     - 1
+     - 2
+     - Lookup ports, port ``p`` at bits ``[p*W +: W]`` of each bus
+   * - ``CORE_ID``
+     - core number
+     - core number
+     - Core field of miss requests and error events
+   * - ``IS_ITLB``
+     - 1
+     - 0
+     - Forces every lookup to be a fetch
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Signals
+     - Notes
+   * - Context
+     - ``csr_ctx``
+     - Sampled in the acceptance cycle of every lookup
+   * - Lookup request
+     - ``lk_req_valid``, ``lk_req_ready``, ``lk_req_id``, ``lk_req_va``,
+       ``lk_req_acc``, ``lk_req_user``
+     - Valid/ready per port
+   * - Lookup response
+     - ``lk_rsp_valid``, ``lk_rsp_id``, ``lk_rsp_status``, ``lk_rsp_pa``,
+       ``lk_rsp_size``, ``lk_rsp_memtype``, ``lk_rsp_perm``,
+       ``lk_rsp_fault_*``
+     - Valid only, registered
+   * - Miss request
+     - ``mreq_valid``, ``mreq_ready``, ``mreq``
+     - Registered ``MREQ`` record, held until accepted
+   * - Fill
+     - ``notice_valid``, ``notice_mqid``, ``fill_valid``, ``fill_mqid``,
+       ``fill_rec``
+     - Notice one cycle ahead of its fill
+   * - Shootdown
+     - ``sdn_bc_*``, ``inv_ack``, ``old_fill``
+     - Broadcast agent
+   * - Errors
+     - ``ras_valid``, ``ras_event``
+     - One ``RASE`` event per cycle
+
+Entries
+-------
+
+Each entry holds a tag, a data word, one parity bit and a duplicated valid
+bit. A lookup hits an entry when both valid bits are set, the parity is good,
+the mode and VMID match the context, the entry is global or its tag ID and
+stage-1 root match the context, and the VPN matches at the entry's combined
+size. The guest size is kept beside the combined size because invalidation
+coverage is decided at the guest size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Width
+     - Contents, low to high
+   * - ``u_array.l1_tag_q[i]``
+     - 103
+     - mode [1:0], VMID [17:2], tag ID [29:18], stage-1 root [65:30],
+       global [66], VPN [102:67]
+   * - ``u_array.l1_data_q[i]``
+     - 48
+     - PPN [35:0], size [37:36], guest size [39:38], permissions [43:40],
+       memory type [46:44], dirty [47]
+   * - ``u_array.l1_par_q[i]``
+     - 1
+     - Even parity over the valid bit, tag and data
+   * - ``u_array.l1_vld_q[i]``, ``u_array.l1_vld_dup_q[i]``
+     - 1 each
+     - Valid bit pair
+   * - ``u_array.l1_used_q[i]``
+     - 1
+     - Replacement flag
+
+These names are stable, so you can flip any bit from a testbench by
+hierarchical reference (for example ``dut.u_array.l1_tag_q[5][70]``).
+
+Replacement takes the lowest invalid entry. With no invalid entry it takes
+the lowest entry whose used flag is clear. The used flag is set by every hit
+and every write, and all flags except the ones being set are cleared when
+every flag would be set.
+
+Lookup pipeline
+---------------
+
+Stage 1 is the acceptance cycle. The request and the context are compared
+with every entry, the merge key (full context and 4 KiB VPN) is compared with
+every busy miss-queue entry and with the requests in stage 2, and the parity
+and valid pair of every entry are checked. Entries that fail the check are
+masked out of the hit vector. Stage 2 selects the hit entry, checks it against
+the access and registers the response.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Hit
+     - Miss with an L2 hit
+   * - 0
+     - Request accepted, stage 1
+     - Request accepted, stage 1
+   * - 1
+     - Stage 2, response registered
+     - Stage 2, slot and miss-queue entry taken
+   * - 2
+     - Response valid
+     - ``mreq_valid``
+   * - 7
+     -
+     - ``notice_valid``
+   * - 8
+     -
+     - ``fill_valid``, answer registered
+   * - 9
+     -
+     - Response valid
+
+A hit needs X for a fetch, R for a load, and W with the dirty bit set for a
+store. A user access also needs U. A translation response carries zeros in
+the fault fields, and a fault or error response carries zeros in
+``lk_rsp_pa``, ``lk_rsp_size``, ``lk_rsp_memtype`` and ``lk_rsp_perm``, so you
+can compare whole responses in a testbench. An entry that fails this check is handled
+as a miss, so every fault comes from a walk.
+
+Stage 2 drops a hit on an entry that was written or cleared at the end of the
+stage-1 cycle, and a hit on an entry covered by a descriptor arriving in the
+stage-2 cycle. Such a request is handled as a miss. This keeps a descriptor
+that arrives after the stage-1 read from letting the old translation out.
+
+Misses
+------
+
+Every port has eight pending slots. A new request that misses takes a free
+slot in stage 2, and ``lk_req_ready`` is held low unless a slot is free for
+both the request in stage 2 and a new one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot state
+     - Meaning
+   * - Free
+     - Unused
+   * - Wait
+     - Waiting for the fill of one miss-queue entry
+   * - Answer
+     - Answered by a fill, waiting for a free response cycle
+   * - Replay
+     - Waiting to run through the lookup again
+   * - In flight
+     - Replaying through the pipeline
+
+A miss joins the miss-queue entry with the same key, or allocates a free one.
+A new entry's request goes straight into the ``mreq`` register, so it is valid
+in the cycle after stage 2. Entries that cannot be sent at once wait in send
+state and go out in index order. The request carries the access type and
+privilege of the allocating lookup.
+
+A slot replays when its miss cannot wait on an entry. This happens when the
+miss queue is full, when the entry it matched in stage 1 has since been freed,
+when its entry is freed by a fill in the same cycle, and when it fails the
+check against a fill. A replay uses the slot's own ID, address, access,
+privilege and the context of its acceptance cycle. It takes the port's stage 1
+in a cycle in which ``lk_req_ready`` is low, and only while a miss-queue entry
+is free and the port has no answer waiting. The replay decision is taken from
+registered state only, so the notice does not reach the stage-1 address
+multiplexer. A replay that now hits is answered from stage 2. One that misses
+again joins or allocates as a new miss would.
+
+Fills
+-----
+
+The notice selects the miss-queue entry and registers its key for the fill. In
+the notice cycle the ready of every port with a slot waiting on that entry is
+dropped, and so is the ready of a port whose stage-2 request may join it. The
+stage-2 cycle that follows the notice is therefore empty on those ports, and
+the first answer of the fill goes into that response cycle. Further answers on
+the same port wait in answer state, and the port takes no new request until
+they have drained, one per cycle in which stage 2 has no hit.
+
+A translation is accepted when ``pst_epoch_accept`` passes for its epoch, the
+current epoch and the last batch, with coverage from ``pst_inv_covers_tlb`` on
+the last batch's descriptor, and when no descriptor arriving in the same cycle
+covers it. An accepted translation is written over the victim entry, and every
+valid entry that a lookup could hit together with it is cleared. Each waiting
+slot is checked against it (access, privilege and dirty bit for a store). A
+slot that passes is answered and a slot that fails replays. A dropped
+translation is not written and the miss-queue entry sends its request again
+with the same waiting slots.
+
+A fault or an error is never written and is delivered whatever its epoch. It
+answers the slots with the access type and privilege of the miss-queue entry.
+The other slots replay. The fault address is the slot's own VA. For a stage-2
+fault with the table flag clear, bits 11:0 of the fault IPA are replaced by
+the slot's VA bits 11:0.
+
+Shootdown
+---------
+
+Every descriptor on ``sdn_bc_valid`` clears the covered entries in the cycle
+it arrives. The epoch in ``sdn_bc_epoch``, whether the batch is single, and
+the first descriptor are taken at ``sdn_bc_first``. ``inv_ack`` is pulsed in
+the cycle after ``sdn_bc_last``, because the clear is in the array by then and
+stage 2 drops any hit read before it. ``old_fill`` is tied low, because fills
+are written in the cycle they arrive and none is held.
+
+Errors
+------
+
+A parity error or a mismatched valid pair is found in any cycle in which a
+lookup is in stage 1. Every failing entry is cleared and one error event is
+raised with the VA of the lowest-numbered port in stage 1. A multi-hit is
+found in stage 2, clears every entry involved and raises an event with that
+port's VA. All events have class ``RAS_L1_PARITY`` and core ``CORE_ID``. They
+are queued in one pending flag per source (parity, then each port) and leave
+one per cycle. A second event from a source whose flag is still set is merged
+into it.
+
+Reset
+-----
+
+``rst_n`` clears every valid bit, used flag, slot, miss-queue entry and
+pending event. ``lk_req_ready`` is low while ``rst_n`` is low and high in the
+first cycle after it rises.
+
+Verification
+------------
+
+The testbench in ``dv/unit/l1tlb`` drives every port with random lookups on
+fixed seeds and answers misses from a behavioural model of the crossbar and
+slice side. The model derives page tables from a hash of the context and VPN,
+with 4 KiB, 2 MiB and 1 GiB guest pages, splintered nested pages, global
+pages, faults of both stages and injected errors. It answers at random
+latency, withdraws some notices and edits the tables before each invalidation.
+Every response is compared with the model's own walk of that request. A
+translation must come from a table generation no older than the last
+invalidation completed before the lookup was accepted. A store in nested mode
+must only be translated after a store walk set the dirty bit. The checker
+``pst_l1tlb_sva`` (bound into every instance) checks that every accepted ID is
+answered exactly once within 8,192 cycles, ready and valids in reset, the
+notice and fill pairing, the miss request hold, and the acknowledgment timing.
+``pst_l1_array_sva`` checks that at most one entry is selected and that no two
+sound entries can both hit one lookup.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``l1tlb_dtlb_random``, ``l1tlb_dtlb_random_seed2``,
+       ``l1tlb_itlb_random``
+     - 30,000 cycles of random lookups, context switches, all eight
+       invalidation types in batches of one to three, epoch drops, withdrawn
+       notices and errors
+   * - ``l1tlb_dtlb_random_hot``, ``l1tlb_itlb_random_hot``
+     - As above with fewer pages, rare invalidations and long context
+       phases, so hits and fills meet on the same port more often
+   * - ``l1tlb_dtlb_faults``, ``l1tlb_itlb_faults``
+     - As above, with single-bit flips in the array and a reset under traffic
+       every 9,000 cycles
+   * - ``l1tlb_dtlb_directed``, ``l1tlb_itlb_directed``
+     - Load and store to one fresh page in one cycle, user and supervisor
+       merged in both orders, miss latency with L2-hit timing, a fill during
+       a hit stream, hit throughput
+   * - ``l1tlb_dtlb_kill``, ``l1tlb_itlb_kill``
+     - A descriptor in the stage-1 and stage-2 cycles of a hit, which must
+       miss, and one cycle later, which must hit
+   * - ``l1tlb_dtlb_multihit``, ``l1tlb_itlb_multihit``
+     - An entry copied over a second one, which must be found, cleared and
+       refetched
+
+The following figures are measured by ``make test`` in the directed tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - Hit latency, cycles after acceptance
+     - 2
+     - 2
+   * - Hits per port per cycle
+     - 1
+     - 1.000
+   * - L2-hit miss latency, idle port
+     - 9
+     - 9
+   * - L2-hit miss latency, hit stream on the same port
+     - 9
+     - 9
+
+Limitations
+-----------
+
+Stage 2 also routes the miss into the miss queue and the pending slots, and
+the fill cycle runs the epoch check, the overlap clear, the victim choice and
+the slot checks together. Neither path has been through synthesis yet, so
+their fit at 450 MHz is not known.
+
+A miss that reaches stage 2 in the fill cycle of its page, or in the cycle
+after it, replays instead of joining. After a translation the replay hits. After
+a fault or an error it misses again and pays a second miss-queue round trip.
+
+A replay that enters stage 1 in the notice cycle of a fill with a waiter on
+the same port, and then hits, takes the response cycle of that fill. The
+fill's answer then leaves one or two cycles later than the nine-cycle figure
+above.
+
+Error events from one source are merged while its flag is pending, so the
+error counters can undercount repeated errors on consecutive cycles.

@@ -1,0 +1,244 @@
+// L1 TLB checkers
+
+module pst_l1tlb_sva #(
+    parameter NUM_PORTS = 1,
+    parameter MREQ_W = 147,
+    parameter ANSWER_BOUND = 8192
+) (
+    input clk,
+    input rst_n,
+    input [NUM_PORTS-1:0] lk_req_valid,
+    input [NUM_PORTS-1:0] lk_req_ready,
+    input [NUM_PORTS*4-1:0] lk_req_id,
+    input [NUM_PORTS-1:0] lk_rsp_valid,
+    input [NUM_PORTS*4-1:0] lk_rsp_id,
+    input mreq_valid,
+    input mreq_ready,
+    input [MREQ_W-1:0] mreq,
+    input notice_valid,
+    input [2:0] notice_mqid,
+    input fill_valid,
+    input [2:0] fill_mqid,
+    input fill_entry_wait,
+    input sdn_bc_valid,
+    input sdn_bc_last,
+    input inv_ack,
+    input old_fill
+);
+
+  // Track outstanding lookup IDs per port
+  reg [NUM_PORTS*16-1:0] open_q;
+  integer age_q[0:NUM_PORTS*16-1];
+  integer p;
+  integer i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= '0;
+      for (i = 0; i < NUM_PORTS * 16; i = i + 1) age_q[i] <= 0;
+    end else begin
+      for (i = 0; i < NUM_PORTS * 16; i = i + 1) begin
+        age_q[i] <= open_q[i] ? age_q[i] + 1 : 0;
+      end
+      for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        if (lk_rsp_valid[p]) open_q[p*16+lk_rsp_id[p*4+:4]] <= 1'b0;
+        if (lk_req_valid[p] && lk_req_ready[p]) open_q[p*16+lk_req_id[p*4+:4]] <= 1'b1;
+      end
+    end
+  end
+
+  // Check answers against the open set
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        if (lk_rsp_valid[p]) begin
+          a_answer_open :
+          assert (open_q[p*16+lk_rsp_id[p*4+:4]])
+          else
+            $error(
+                "pst_l1tlb_sva: port %0d answered id %0d that is not open", p, lk_rsp_id[p*4+:4]
+            );
+        end
+        if (lk_req_valid[p] && lk_req_ready[p]) begin
+          a_id_reuse :
+          assert (!open_q[p*16+lk_req_id[p*4+:4]] ||
+                  (lk_rsp_valid[p] && lk_rsp_id[p*4+:4] == lk_req_id[p*4+:4]))
+          else $error("pst_l1tlb_sva: port %0d accepted open id %0d", p, lk_req_id[p*4+:4]);
+        end
+      end
+      for (i = 0; i < NUM_PORTS * 16; i = i + 1) begin
+        a_answer_bound :
+        assert (age_q[i] < ANSWER_BOUND)
+        else
+          $error(
+              "pst_l1tlb_sva: port %0d id %0d unanswered for %0d cycles", i / 16, i % 16, age_q[i]
+          );
+      end
+    end
+  end
+
+  // Reset outputs
+  a_ready_reset :
+  assert property (@(posedge clk) !rst_n |-> lk_req_ready == '0)
+  else $error("pst_l1tlb_sva: ready high in reset");
+
+  a_rsp_reset :
+  assert property (@(posedge clk) !rst_n |-> lk_rsp_valid == '0 && !mreq_valid && !inv_ack)
+  else $error("pst_l1tlb_sva: valid output high in reset");
+
+  // Miss request handshake
+  a_mreq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      mreq_valid && !mreq_ready
+  ) && $past(
+      rst_n
+  ) |-> mreq_valid && mreq == $past(
+      mreq
+  ))
+  else $error("pst_l1tlb_sva: miss request changed before acceptance");
+
+  // Notice and fill pairing
+  a_fill_after_notice :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> $past(
+      notice_valid
+  ) && fill_mqid == $past(
+      notice_mqid
+  ))
+  else $error("pst_l1tlb_sva: fill without its notice");
+
+  a_fill_waiting_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> fill_entry_wait)
+  else $error("pst_l1tlb_sva: fill for a miss-queue entry that sent no request");
+
+  // One acknowledgment per batch, after the last descriptor
+  a_ack_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_ack |-> $past(
+      sdn_bc_valid && sdn_bc_last
+  ))
+  else $error("pst_l1tlb_sva: acknowledgment without a batch end");
+
+  a_ack_given :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      sdn_bc_valid && sdn_bc_last
+  ) && $past(
+      rst_n
+  ) |-> inv_ack)
+  else $error("pst_l1tlb_sva: batch end not acknowledged");
+
+  a_no_old_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) !old_fill)
+  else $error("pst_l1tlb_sva: old fill reported");
+
+endmodule
+
+module pst_l1_array_sva #(
+    parameter ENTRIES = 32,
+    parameter NUM_PORTS = 1,
+    parameter TAG_W = 103,
+    parameter DATA_W = 48
+) (
+    input clk,
+    input rst_n,
+    input [NUM_PORTS-1:0] s2_valid,
+    input [NUM_PORTS-1:0] s2_multi,
+    input [NUM_PORTS*ENTRIES-1:0] l1_hit_eff_s2,
+    input [ENTRIES-1:0] l1_vld_q,
+    input [ENTRIES-1:0] l1_err_s1,
+    input [TAG_W-1:0] l1_tag_q[0:ENTRIES-1],
+    input [DATA_W-1:0] l1_data_q[0:ENTRIES-1]
+);
+
+  integer p;
+  integer i;
+  integer j;
+  reg dup_check_en;
+  reg [1:0] size_i;
+  reg [1:0] size_j;
+  reg [1:0] size_max;
+  reg same_ctx;
+  reg same_page;
+
+  // One hit after masking
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        if (s2_valid[p] && !s2_multi[p]) begin
+          a_one_hit :
+          assert ($onehot0(l1_hit_eff_s2[p*ENTRIES+:ENTRIES]))
+          else $error("pst_l1_array_sva: port %0d selects more than one entry", p);
+        end
+      end
+    end
+  end
+
+  // Let a test that plants a duplicate on purpose switch the check off
+  initial dup_check_en = !$test$plusargs("l1_sva_no_dup");
+
+  // No two sound entries that one lookup could both hit
+  always @(posedge clk) begin
+    if (rst_n && dup_check_en) begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        for (j = i + 1; j < ENTRIES; j = j + 1) begin
+          if (l1_vld_q[i] && l1_vld_q[j] && !l1_err_s1[i] && !l1_err_s1[j]) begin
+            size_i = l1_data_q[i][37:36];
+            size_j = l1_data_q[j][37:36];
+            size_max = (size_i > size_j) ? size_i : size_j;
+            same_ctx = (l1_tag_q[i][17:0] == l1_tag_q[j][17:0]) &&
+                (l1_tag_q[i][66] || l1_tag_q[j][66] || (l1_tag_q[i][65:18] == l1_tag_q[j][65:18]));
+            case (size_max)
+              2'd1: same_page = (l1_tag_q[i][102:76] == l1_tag_q[j][102:76]);
+              2'd2: same_page = (l1_tag_q[i][102:85] == l1_tag_q[j][102:85]);
+              default: same_page = (l1_tag_q[i][102:67] == l1_tag_q[j][102:67]);
+            endcase
+            a_no_duplicate :
+            assert (!(same_ctx && same_page))
+            else $error("pst_l1_array_sva: entries %0d and %0d hold one page", i, j);
+          end
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind pst_l1tlb pst_l1tlb_sva #(
+    .NUM_PORTS(NUM_PORTS),
+    .MREQ_W(MREQ_W)
+) u_l1tlb_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .lk_req_valid(lk_req_valid),
+    .lk_req_ready(lk_req_ready),
+    .lk_req_id(lk_req_id),
+    .lk_rsp_valid(lk_rsp_valid),
+    .lk_rsp_id(lk_rsp_id),
+    .mreq_valid(mreq_valid),
+    .mreq_ready(mreq_ready),
+    .mreq(mreq),
+    .notice_valid(notice_valid),
+    .notice_mqid(notice_mqid),
+    .fill_valid(fill_valid),
+    .fill_mqid(fill_mqid),
+    .fill_entry_wait(l1_fk_wait_q),
+    .sdn_bc_valid(sdn_bc_valid),
+    .sdn_bc_last(sdn_bc_last),
+    .inv_ack(inv_ack),
+    .old_fill(old_fill)
+);
+
+bind pst_l1_array pst_l1_array_sva #(
+    .ENTRIES(ENTRIES),
+    .NUM_PORTS(NUM_PORTS),
+    .TAG_W(TAG_W),
+    .DATA_W(DATA_W)
+) u_l1_array_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s2_valid(s2_valid),
+    .s2_multi(l1_multi_s2),
+    .l1_hit_eff_s2(l1_hit_eff_s2),
+    .l1_vld_q(l1_vld_q),
+    .l1_err_s1(l1_err_s1),
+    .l1_tag_q(l1_tag_q),
+    .l1_data_q(l1_data_q)
+);

@@ -1,0 +1,1423 @@
+// L1 TLB unit testbench
+
+module tb_l1tlb;
+  parameter ENTRIES = 48;
+  parameter NUM_PORTS = 2;
+  parameter IS_ITLB = 0;
+  parameter CORE_ID = 5;
+  `include "pst_defs.vh"
+
+  localparam NP = NUM_PORTS;
+  localparam NCTX = 8;
+
+  // Clock and reset
+  // Assert reset with an edge before the clock starts, so the asynchronous
+  // reset takes effect ahead of the first sampled edge.
+  reg clk = 1'b0;
+  reg rst_n = 1'b1;
+  initial begin
+    #1 rst_n = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // Unit ports
+  reg [CTX_W-1:0] csr_ctx;
+  reg [NP-1:0] lk_req_valid;
+  wire [NP-1:0] lk_req_ready;
+  reg [NP*LK_ID_W-1:0] lk_req_id;
+  reg [NP*VA_W-1:0] lk_req_va;
+  reg [NP*ACC_W-1:0] lk_req_acc;
+  reg [NP-1:0] lk_req_user;
+  wire [NP-1:0] lk_rsp_valid;
+  wire [NP*LK_ID_W-1:0] lk_rsp_id;
+  wire [NP*STATUS_W-1:0] lk_rsp_status;
+  wire [NP*PA_W-1:0] lk_rsp_pa;
+  wire [NP*SIZE_W-1:0] lk_rsp_size;
+  wire [NP*MT_W-1:0] lk_rsp_memtype;
+  wire [NP*PERM_W-1:0] lk_rsp_perm;
+  wire [NP-1:0] lk_rsp_fault_stage;
+  wire [NP*2-1:0] lk_rsp_fault_level;
+  wire [NP*CAUSE_W-1:0] lk_rsp_fault_cause;
+  wire [NP-1:0] lk_rsp_fault_table;
+  wire [NP*VA_W-1:0] lk_rsp_fault_gva;
+  wire [NP*PA_W-1:0] lk_rsp_fault_ipa;
+  wire mreq_valid;
+  reg mreq_ready;
+  wire [MREQ_W-1:0] mreq;
+  reg notice_valid;
+  reg [MQ_ID_W-1:0] notice_mqid;
+  reg fill_valid;
+  reg [MQ_ID_W-1:0] fill_mqid;
+  reg [RREC_W-1:0] fill_rec;
+  reg sdn_bc_valid;
+  reg [INVD_W-1:0] sdn_bc_desc;
+  reg [EPOCH_W-1:0] sdn_bc_epoch;
+  reg sdn_bc_first;
+  reg sdn_bc_last;
+  reg sdn_bc_single;
+  wire inv_ack;
+  wire old_fill;
+  wire ras_valid;
+  wire [RASE_W-1:0] ras_event;
+
+  pst_l1tlb #(
+      .ENTRIES  (ENTRIES),
+      .NUM_PORTS(NP),
+      .CORE_ID  (CORE_ID),
+      .IS_ITLB  (IS_ITLB)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_ctx(csr_ctx),
+      .lk_req_valid(lk_req_valid),
+      .lk_req_ready(lk_req_ready),
+      .lk_req_id(lk_req_id),
+      .lk_req_va(lk_req_va),
+      .lk_req_acc(lk_req_acc),
+      .lk_req_user(lk_req_user),
+      .lk_rsp_valid(lk_rsp_valid),
+      .lk_rsp_id(lk_rsp_id),
+      .lk_rsp_status(lk_rsp_status),
+      .lk_rsp_pa(lk_rsp_pa),
+      .lk_rsp_size(lk_rsp_size),
+      .lk_rsp_memtype(lk_rsp_memtype),
+      .lk_rsp_perm(lk_rsp_perm),
+      .lk_rsp_fault_stage(lk_rsp_fault_stage),
+      .lk_rsp_fault_level(lk_rsp_fault_level),
+      .lk_rsp_fault_cause(lk_rsp_fault_cause),
+      .lk_rsp_fault_table(lk_rsp_fault_table),
+      .lk_rsp_fault_gva(lk_rsp_fault_gva),
+      .lk_rsp_fault_ipa(lk_rsp_fault_ipa),
+      .mreq_valid(mreq_valid),
+      .mreq_ready(mreq_ready),
+      .mreq(mreq),
+      .notice_valid(notice_valid),
+      .notice_mqid(notice_mqid),
+      .fill_valid(fill_valid),
+      .fill_mqid(fill_mqid),
+      .fill_rec(fill_rec),
+      .sdn_bc_valid(sdn_bc_valid),
+      .sdn_bc_desc(sdn_bc_desc),
+      .sdn_bc_epoch(sdn_bc_epoch),
+      .sdn_bc_first(sdn_bc_first),
+      .sdn_bc_last(sdn_bc_last),
+      .sdn_bc_single(sdn_bc_single),
+      .inv_ack(inv_ack),
+      .old_fill(old_fill),
+      .ras_valid(ras_valid),
+      .ras_event(ras_event)
+  );
+
+  // Reference page tables
+
+  typedef struct {
+    bit [1:0] mode;
+    bit [15:0] vmid;
+    bit [11:0] tagid;
+    bit [35:0] root;
+    bit [1:0] gsize;
+    bit [1:0] size;
+    bit global_page;
+    bit [35:0] gbase;
+    string id;
+    longint unsigned idh;
+  } page_t;
+
+  typedef struct {
+    bit [1:0] status;
+    bit [47:0] pa;
+    bit [1:0] size;
+    bit [2:0] mt;
+    bit [3:0] perm;
+    bit fstage;
+    bit [1:0] flevel;
+    bit [3:0] fcause;
+    bit ftable;
+    bit [47:0] fipa;
+    bit [47:0] gva;
+  } rsp_t;
+
+  typedef struct {
+    bit present;
+    bit s2fault;
+    bit [3:0] perm;
+    bit [2:0] mt;
+    bit [35:0] ppn;
+    bit s2table;
+    bit [1:0] level;
+    bit [3:0] s2cause;
+    bit [47:0] s2ipa;
+  } attr_t;
+
+  int gen_cur[string];
+  int gen_done[string];
+  int gen_prev[string];
+  page_t seen[string];
+  bit dirty_map[string];
+  int err_sent[string];
+
+  function automatic longint unsigned mix64(longint unsigned x);
+    x = x + 64'h9E3779B97F4A7C15;
+    x = (x ^ (x >> 30)) * 64'hBF58476D1CE4E5B9;
+    x = (x ^ (x >> 27)) * 64'h94D049BB133111EB;
+    return x ^ (x >> 31);
+  endfunction
+
+  function automatic bit [35:0] align(bit [35:0] vpn, bit [1:0] size);
+    if (size == SIZE_1G) return {vpn[35:18], 18'd0};
+    if (size == SIZE_2M) return {vpn[35:9], 9'd0};
+    return vpn;
+  endfunction
+
+  // Derive the page that holds a VPN in a context
+  function automatic page_t page_of(bit [CTX_W-1:0] ctx, bit [35:0] vpn);
+    page_t pg;
+    longint unsigned h;
+    pg.mode = ctx[CTX_MODE_LSB+:MODE_W];
+    pg.vmid = ctx[CTX_VMID_LSB+:VMID_W];
+    pg.tagid = ctx[CTX_TAGID_LSB+:TAGID_W];
+    pg.root = ctx[CTX_S1ROOT_LSB+:PN_W];
+    h = mix64({44'd0, pg.mode, pg.vmid} ^ {28'd0, vpn[35:18], 18'd0});
+    if (h % 6 == 0) pg.gsize = SIZE_1G;
+    else if (mix64(h ^ {37'd0, vpn[35:9]}) % 3 == 0) pg.gsize = SIZE_2M;
+    else pg.gsize = SIZE_4K;
+    pg.size = pg.gsize;
+    if (pg.mode == MODE_NESTED && pg.gsize != SIZE_4K && (mix64(h + 77) % 2 == 0))
+      pg.size = pg.gsize - 2'd1;
+    pg.gbase = align(vpn, pg.gsize);
+    pg.global_page = (mix64(h ^ {28'd0, pg.gbase} ^ 64'h55) % 4 == 0);
+    if (pg.global_page)
+      pg.id = $sformatf("%0d:%0h:G:%0h:%0d", pg.mode, pg.vmid, pg.gbase, pg.gsize);
+    else
+      pg.id = $sformatf(
+          "%0d:%0h:%0h:%0h:%0h:%0d", pg.mode, pg.vmid, pg.tagid, pg.root, pg.gbase, pg.gsize
+      );
+    pg.idh = 0;
+    for (int i = 0; i < pg.id.len(); i++) pg.idh = mix64(pg.idh ^ longint'(pg.id[i]));
+    return pg;
+  endfunction
+
+  function automatic attr_t attr_of(page_t pg, bit [35:0] vpn, int gen);
+    attr_t a;
+    longint unsigned h;
+    longint unsigned f;
+    h = mix64(pg.idh ^ (longint'(gen) * 64'h1234567));
+    a.present = (h % 11 != 0);
+    a.perm[PERM_R] = ((h >> 8) % 8 != 0);
+    a.perm[PERM_W_BIT] = ((h >> 12) % 3 != 0);
+    a.perm[PERM_X] = ((h >> 16) % 2 != 0);
+    a.perm[PERM_U] = ((h >> 20) % 3 != 0);
+    a.mt = 3'((h >> 24) % 5);
+    a.s2fault = (pg.mode == MODE_NESTED) && ((h >> 28) % 13 == 0);
+    a.s2table = h[33];
+    a.level = h[35:34];
+    a.s2cause = h[36] ? CAUSE_PERM_READ : CAUSE_NOT_PRESENT;
+    a.s2ipa = h[63:16];
+    f = mix64(h ^ {28'd0, align(vpn, pg.size)});
+    a.ppn = align(f[35:0], pg.size);
+    return a;
+  endfunction
+
+  function automatic bit [47:0] make_pa(bit [35:0] ppn, bit [1:0] size, bit [47:0] va);
+    if (size == SIZE_1G) return {ppn[35:18], va[29:0]};
+    if (size == SIZE_2M) return {ppn[35:9], va[20:0]};
+    return {ppn, va[11:0]};
+  endfunction
+
+  function automatic string dkey(page_t pg, int gen);
+    return $sformatf("%s#%0d", pg.id, gen);
+  endfunction
+
+  // Walk result for one access under one table generation
+  function automatic rsp_t walk(page_t pg, bit [47:0] va, bit [1:0] acc, bit user, int gen);
+    rsp_t  r;
+    attr_t a;
+    a = attr_of(pg, va[47:12], gen);
+    r = '{default: 0};
+    r.gva = va;
+    r.status = STATUS_FAULT;
+    if (!a.present) begin
+      r.fcause = CAUSE_NOT_PRESENT;
+      r.flevel = a.level;
+    end else if (a.s2fault) begin
+      r.fstage = STAGE_2;
+      r.fcause = a.s2cause;
+      r.flevel = a.level;
+      r.ftable = a.s2table;
+      r.fipa   = a.s2ipa;
+      if (!a.s2table) r.fipa[11:0] = va[11:0];
+    end else if (user && !a.perm[PERM_U]) begin
+      r.fcause = CAUSE_PERM_USER;
+      r.flevel = 2'd3;
+    end else if (acc == ACC_STORE && !a.perm[PERM_W_BIT]) begin
+      r.fcause = CAUSE_PERM_WRITE;
+      r.flevel = 2'd3;
+    end else if (acc == ACC_FETCH && !a.perm[PERM_X]) begin
+      r.fcause = CAUSE_PERM_EXEC;
+      r.flevel = 2'd3;
+    end else if (acc == ACC_LOAD && !a.perm[PERM_R]) begin
+      r.fcause = CAUSE_PERM_READ;
+      r.flevel = 2'd3;
+    end else begin
+      r.status = STATUS_OK;
+      r.pa = make_pa(a.ppn, pg.size, va);
+      r.size = pg.size;
+      r.mt = a.mt;
+      r.perm = a.perm;
+      r.gva = 0;
+    end
+    return r;
+  endfunction
+
+  function automatic int gen_of(string id);
+    return gen_cur.exists(id) ? gen_cur[id] : 0;
+  endfunction
+
+  function automatic int done_of(string id);
+    return gen_done.exists(id) ? gen_done[id] : 0;
+  endfunction
+
+  function automatic int prev_of(string id);
+    return gen_prev.exists(id) ? gen_prev[id] : 0;
+  endfunction
+
+  // Coverage of a descriptor over a reference page, from the type table
+  function automatic bit covers(bit [INVD_W-1:0] d, page_t pg);
+    bit [3:0] t;
+    bit [35:0] page;
+    bit guest;
+    bit veq;
+    bit teq;
+    bit inpg;
+    t = d[INVD_TYPE_LSB+:INV_TYPE_W];
+    page = d[INVD_PAGE_LSB+:PN_W];
+    guest = (pg.mode == MODE_NESTED) || (pg.mode == MODE_S2OFF);
+    veq = (d[INVD_VMID_LSB+:VMID_W] == pg.vmid);
+    teq = (d[INVD_TAGID_LSB+:TAGID_W] == pg.tagid);
+    inpg = (align(page, pg.gsize) == pg.gbase);
+    case (t)
+      INV_GUEST_VA: return guest && veq && (pg.global_page || teq) && inpg;
+      INV_GUEST_PCID: return guest && veq && teq && !pg.global_page;
+      INV_GUEST_GLOBAL: return guest && veq;
+      INV_GUEST_ALL: return guest && veq && !pg.global_page;
+      INV_HOST_VA: return pg.mode == MODE_HOST && (pg.global_page || teq) && inpg;
+      INV_HOST_ASID: return pg.mode == MODE_HOST && teq && !pg.global_page;
+      INV_S2_IPA: return pg.mode == MODE_NESTED && veq;
+      INV_S2_VMID: return guest && veq;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Contexts and addresses
+
+  bit [CTX_W-1:0] ctx_pool[NCTX];
+  bit [35:0] region_pool[3];
+
+  function automatic bit [CTX_W-1:0] mk_ctx(bit [1:0] mode, bit [15:0] vmid, bit [11:0] tagid,
+                                            bit [35:0] root, bit [35:0] s2root);
+    bit [CTX_W-1:0] c;
+    c = 0;
+    c[CTX_MODE_LSB+:MODE_W] = mode;
+    c[CTX_VMID_LSB+:VMID_W] = vmid;
+    c[CTX_TAGID_LSB+:TAGID_W] = tagid;
+    c[CTX_S1ROOT_LSB+:PN_W] = root;
+    c[CTX_S2ROOT_LSB+:PN_W] = s2root;
+    return c;
+  endfunction
+
+  initial begin
+    ctx_pool[0] = mk_ctx(MODE_HOST, 16'd0, 12'd1, 36'h100, 36'h0);
+    ctx_pool[1] = mk_ctx(MODE_HOST, 16'd0, 12'd2, 36'h200, 36'h0);
+    ctx_pool[2] = mk_ctx(MODE_NESTED, 16'd5, 12'd1, 36'h300, 36'h900);
+    ctx_pool[3] = mk_ctx(MODE_NESTED, 16'd5, 12'd2, 36'h400, 36'h900);
+    ctx_pool[4] = mk_ctx(MODE_NESTED, 16'd5, 12'd0, 36'h500, 36'h900);
+    ctx_pool[5] = mk_ctx(MODE_NESTED, 16'd5, 12'd0, 36'h600, 36'h900);
+    ctx_pool[6] = mk_ctx(MODE_S2OFF, 16'd7, 12'd1, 36'h700, 36'h0);
+    ctx_pool[7] = mk_ctx(MODE_NESTED, 16'd6, 12'd1, 36'h300, 36'ha00);
+    region_pool[0] = 36'h000040000;
+    region_pool[1] = 36'h3ff7c0000;
+    region_pool[2] = 36'h0a5500000;
+  end
+
+  // Traffic mix, narrowed by the hot test
+  int inv_permille = 15;
+  int ctx_hold_min = 20;
+  int va_spread = 5;
+
+  function automatic bit [47:0] rand_va();
+    bit [35:0] vpn;
+    vpn = region_pool[$urandom_range(2)];
+    vpn[17:9] = 9'($urandom_range(va_spread));
+    vpn[8:0] = 9'($urandom_range(va_spread));
+    return {vpn, 12'($urandom)};
+  endfunction
+
+  // Testbench state
+
+  int cyc = 0;
+  int errors = 0;
+  int max_cycles = 400000;
+  int seed = 1;
+  string test_name = "random";
+  bit fixed_latency = 0;
+  int req_pct = 60;
+  int mreq_ready_pct = 80;
+  bit run_random = 0;
+  bit inv_enable = 0;
+  bit run_checks_random = 0;
+
+  // Outstanding lookups, indexed by port and ID
+  bit open_v[NP*16];
+  bit [47:0] open_va[NP*16];
+  bit [1:0] open_acc[NP*16];
+  bit open_user[NP*16];
+  bit [CTX_W-1:0] open_ctx[NP*16];
+  int open_cyc[NP*16];
+  int open_gmin[NP*16];
+  int open_fmin[NP*16];
+  int open_tag[NP*16];
+
+  // Request presented on each port
+  bit pend_v[NP];
+  bit [3:0] pend_id[NP];
+  bit [47:0] pend_va[NP];
+  bit [1:0] pend_acc[NP];
+  bit pend_user[NP];
+  int pend_tag[NP];
+
+  // Directed requests waiting for a port
+  typedef struct {
+    bit [47:0] va;
+    bit [1:0] acc;
+    bit user;
+    int tag;
+    int bc_off;
+  } dreq_t;
+
+  // Descriptor timed against a directed request
+  bit force_pending = 0;
+  int force_cyc = 0;
+  bit [INVD_W-1:0] force_desc;
+  dreq_t dq[NP][$];
+
+  // Results by directed tag
+  rsp_t res_rsp[int];
+  int res_lat[int];
+  int res_acc_cyc[int];
+
+  // Model side: in-flight miss answers
+  typedef struct {
+    bit [2:0] mqid;
+    bit [RREC_W-1:0] rec;
+    int due;
+    bit [EPOCH_W-1:0] epoch;
+    bit is_ok;
+    bit is_err;
+    string ekey;
+  } item_t;
+  item_t inflight[$];
+  item_t fill_next;
+  bit fill_next_v = 0;
+  item_t fill_cur;
+  bit mq_open[8];
+  int mreq_count = 0;
+  int mreq_key_count[string];
+
+  // Shootdown driver
+  bit [EPOCH_W-1:0] epoch = 0;
+  bit [INVD_W-1:0] batch_desc[$];
+  int batch_len = 0;
+  int batch_pos = 0;
+  bit batch_wait_ack = 0;
+  int batch_ack_deadline = 0;
+  int batches = 0;
+  int acks = 0;
+  int inv_type_count[8];
+
+  // Counters
+  int accepted = 0;
+  int answered = 0;
+  int ok_count = 0;
+  int fault_count = 0;
+  int error_count = 0;
+  int lat2_count = 0;
+  int ras_count = 0;
+  int drop_count = 0;
+  int single_old_accept = 0;
+  int cov_replay = 0;
+  int cov_drain = 0;
+  int cov_fill_replay = 0;
+  int cov_notice_block = 0;
+  int cov_peer_join = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR cycle %0d: %s", cyc, msg);
+    if (errors > 20) begin
+      $display("TEST FAILED: too many errors");
+      $finish;
+    end
+  endfunction
+
+  // Response checks
+
+  function automatic bit same_rsp(rsp_t a, rsp_t b);
+    if (a.status != b.status) return 0;
+    if (a.status == STATUS_OK)
+      return a.pa == b.pa && a.size == b.size && a.mt == b.mt && a.perm == b.perm;
+    return a.fstage == b.fstage && a.flevel == b.flevel && a.fcause == b.fcause &&
+        a.ftable == b.ftable && a.fipa == b.fipa && a.gva == b.gva;
+  endfunction
+
+  function automatic string errkey(bit [CTX_W-1:0] ctx, bit [35:0] vpn, bit [1:0] acc, bit user);
+    return $sformatf("%0h|%0h|%0d|%0d", ctx, vpn, acc, user);
+  endfunction
+
+  task automatic check_rsp(int p, rsp_t r, int id);
+    int k;
+    page_t pg;
+    rsp_t e;
+    bit ok;
+    int gm;
+    string ek;
+    k = p * 16 + id;
+    if (!open_v[k]) begin
+      fail($sformatf("port %0d response for id %0d that is not open", p, id));
+      return;
+    end
+    open_v[k] = 0;
+    answered++;
+    if (cyc - open_cyc[k] == 2) lat2_count++;
+    pg = page_of(open_ctx[k], open_va[k][47:12]);
+    ok = 0;
+    gm = -1;
+    if (r.status == STATUS_ERROR) begin
+      error_count++;
+      ek = errkey(open_ctx[k], open_va[k][47:12], open_acc[k], open_user[k]);
+      ok = err_sent.exists(ek) && err_sent[ek] >= open_cyc[k] && r.gva == open_va[k] &&
+          r.fcause == CAUSE_BUS_ERROR && r.fipa == 0;
+    end else begin
+      // A fault is delivered whatever its epoch, so one computed before the
+      // last completed invalidation can still reach a later request.
+      for (
+          int g = (r.status == STATUS_FAULT) ? open_fmin[k] : open_gmin[k]; g <= gen_of(pg.id); g++
+      ) begin
+        e = walk(pg, open_va[k], open_acc[k], open_user[k], g);
+        if (same_rsp(e, r)) begin
+          ok = 1;
+          gm = g;
+          break;
+        end
+      end
+      if (r.status == STATUS_OK) ok_count++;
+      else fault_count++;
+    end
+    if (!ok) begin
+      e = walk(pg, open_va[k], open_acc[k], open_user[k], gen_of(pg.id));
+      fail($sformatf(
+           "port %0d id %0d va %0h acc %0d user %0d: got status %0d pa %0h size %0d perm %0h cause %0d ipa %0h, expected status %0d pa %0h size %0d perm %0h cause %0d ipa %0h (gens %0d..%0d)",
+           p,
+           id,
+           open_va[k],
+           open_acc[k],
+           open_user[k],
+           r.status,
+           r.pa,
+           r.size,
+           r.perm,
+           r.fcause,
+           r.fipa,
+           e.status,
+           e.pa,
+           e.size,
+           e.perm,
+           e.fcause,
+           e.fipa,
+           open_gmin[k],
+           gen_of(
+               pg.id
+           )
+           ));
+    end
+    if (ok && r.status == STATUS_OK && open_acc[k] == ACC_STORE && pg.mode == MODE_NESTED) begin
+      if (!dirty_map.exists(dkey(pg, gm)))
+        fail($sformatf(
+             "port %0d id %0d: store to %0h answered before any store walk set D", p, id, open_va[k]
+             ));
+    end
+    if (open_tag[k] >= 0) begin
+      res_rsp[open_tag[k]] = r;
+      res_lat[open_tag[k]] = cyc - open_cyc[k];
+      res_acc_cyc[open_tag[k]] = open_cyc[k];
+    end
+  endtask
+
+  // Model answer for an accepted miss request
+  task automatic model_mreq(bit [MREQ_W-1:0] m);
+    bit [CTX_W-1:0] ctx;
+    bit [35:0] vpn;
+    bit [1:0] acc;
+    bit user;
+    bit [2:0] mqid;
+    page_t pg;
+    rsp_t r;
+    attr_t a;
+    item_t it;
+    int g;
+    string mk;
+    ctx  = m[MREQ_CTX_LSB+:CTX_W];
+    vpn  = m[MREQ_VPN_LSB+:PN_W];
+    acc  = m[MREQ_ACC_LSB+:ACC_W];
+    user = m[MREQ_USER_LSB];
+    mqid = m[MREQ_MQID_LSB+:MQ_ID_W];
+    mreq_count++;
+    mk = $sformatf("%0h|%0h", ctx, vpn);
+    mreq_key_count[mk] = mreq_key_count.exists(mk) ? mreq_key_count[mk] + 1 : 1;
+    if (m[MREQ_CORE_LSB+:CORE_W] != CORE_ID[CORE_W-1:0]) fail("miss request with wrong core");
+    if (IS_ITLB != 0 && acc != ACC_FETCH) fail("ITLB miss request not a fetch");
+    if (mq_open[mqid]) fail($sformatf("miss-queue id %0d reused while open", mqid));
+    mq_open[mqid] = 1;
+    pg = page_of(ctx, vpn);
+    if (!seen.exists(pg.id)) seen[pg.id] = pg;
+    g = gen_of(pg.id);
+    r = walk(pg, {vpn, 12'd0}, acc, user, g);
+    a = attr_of(pg, vpn, g);
+    it.rec = 0;
+    it.is_err = 0;
+    it.ekey = "";
+    it.mqid = mqid;
+    it.epoch = epoch;
+    it.rec[RREC_EPOCH_LSB+:EPOCH_W] = epoch;
+    if (!fixed_latency && $urandom_range(99) < 3) begin
+      it.rec[RREC_STATUS_LSB+:STATUS_W] = STATUS_ERROR;
+      it.rec[RREC_FCAUSE_LSB+:CAUSE_W] = CAUSE_BUS_ERROR;
+      it.is_ok = 0;
+      it.is_err = 1;
+      it.ekey = errkey(ctx, vpn, acc, user);
+    end else if (r.status == STATUS_OK) begin
+      if (acc == ACC_STORE && pg.mode == MODE_NESTED) dirty_map[dkey(pg, g)] = 1;
+      it.is_ok = 1;
+      it.rec[RREC_STATUS_LSB+:STATUS_W] = STATUS_OK;
+      it.rec[RREC_SIZE_LSB+:SIZE_W] = pg.size;
+      it.rec[RREC_GSIZE_LSB+:SIZE_W] = pg.gsize;
+      it.rec[RREC_GLOBAL_LSB] = pg.global_page;
+      it.rec[RREC_PPN_LSB+:PN_W] = a.ppn;
+      it.rec[RREC_PERM_LSB+:PERM_W] = a.perm;
+      it.rec[RREC_MT_LSB+:MT_W] = a.mt;
+      it.rec[RREC_DIRTY_LSB] = (pg.mode == MODE_NESTED) ? dirty_map.exists(dkey(pg, g)) :
+          a.perm[PERM_W_BIT];
+    end else begin
+      it.is_ok = 0;
+      it.rec[RREC_STATUS_LSB+:STATUS_W] = STATUS_FAULT;
+      it.rec[RREC_FSTAGE_LSB] = r.fstage;
+      it.rec[RREC_FLEVEL_LSB+:2] = r.flevel;
+      it.rec[RREC_FCAUSE_LSB+:CAUSE_W] = r.fcause;
+      it.rec[RREC_FTABLE_LSB] = r.ftable;
+      // A stage-2 fault on the final access carries the page only
+      it.rec[RREC_FIPA_LSB+:PA_W] = (r.fstage == STAGE_2 && !r.ftable) ?
+          {r.fipa[47:12], 12'h5a5} : r.fipa;
+    end
+    if (fixed_latency) it.due = cyc + 5;
+    else if ($urandom_range(99) < 5) it.due = cyc + 40 + $urandom_range(60);
+    else it.due = cyc + 4 + $urandom_range(20);
+    inflight.push_back(it);
+  endtask
+
+  // Sample at the rising edge
+
+  always @(posedge clk) begin
+    rsp_t r;
+    if (rst_n) begin
+      // Shootdown acknowledgments
+      if (inv_ack) begin
+        acks++;
+        if (!batch_wait_ack || batch_pos < batch_len) fail("acknowledgment outside a batch");
+        batch_wait_ack = 0;
+        foreach (gen_cur[id]) begin
+          gen_prev[id] = done_of(id);
+          gen_done[id] = gen_cur[id];
+        end
+      end
+      // Responses
+      for (int p = 0; p < NP; p++) begin
+        if (lk_rsp_valid[p]) begin
+          r.status = lk_rsp_status[p*STATUS_W+:STATUS_W];
+          r.pa = lk_rsp_pa[p*PA_W+:PA_W];
+          r.size = lk_rsp_size[p*SIZE_W+:SIZE_W];
+          r.mt = lk_rsp_memtype[p*MT_W+:MT_W];
+          r.perm = lk_rsp_perm[p*PERM_W+:PERM_W];
+          r.fstage = lk_rsp_fault_stage[p];
+          r.flevel = lk_rsp_fault_level[p*2+:2];
+          r.fcause = lk_rsp_fault_cause[p*CAUSE_W+:CAUSE_W];
+          r.ftable = lk_rsp_fault_table[p];
+          r.gva = lk_rsp_fault_gva[p*VA_W+:VA_W];
+          r.fipa = lk_rsp_fault_ipa[p*PA_W+:PA_W];
+          check_rsp(p, r, lk_rsp_id[p*LK_ID_W+:LK_ID_W]);
+        end
+      end
+      // Accepted requests
+      for (int p = 0; p < NP; p++) begin
+        if (lk_req_valid[p] && lk_req_ready[p]) begin
+          int k;
+          page_t pg;
+          k = p * 16 + lk_req_id[p*LK_ID_W+:LK_ID_W];
+          if (open_v[k]) fail("testbench reused an open id");
+          open_v[k] = 1;
+          open_va[k] = pend_va[p];
+          open_acc[k] = pend_acc[p];
+          open_user[k] = pend_user[p];
+          open_ctx[k] = csr_ctx;
+          open_cyc[k] = cyc;
+          open_tag[k] = pend_tag[p];
+          pg = page_of(csr_ctx, pend_va[p][47:12]);
+          if (!seen.exists(pg.id)) seen[pg.id] = pg;
+          open_gmin[k] = done_of(pg.id);
+          open_fmin[k] = prev_of(pg.id);
+          pend_v[p] = 0;
+          accepted++;
+        end
+      end
+      // Miss requests
+      if (mreq_valid && mreq_ready) model_mreq(mreq);
+      // Fills close their miss-queue ID
+      if (fill_valid) begin
+        mq_open[fill_mqid] = 0;
+        if (fill_cur.is_err) err_sent[fill_cur.ekey] = cyc;
+      end
+      // Error events
+      if (ras_valid) begin
+        ras_count++;
+        if (ras_event[RASE_CLASS_LSB+:RAS_CLASS_W] != RAS_L1_PARITY)
+          fail("error event of the wrong class");
+        if (ras_event[RASE_CORE_LSB+:CORE_W] != CORE_ID[CORE_W-1:0])
+          fail("error event with the wrong core");
+      end
+      if (dut.l1_fill_drop) drop_count++;
+      if (dut.l1_rp_sel != 0) cov_replay++;
+      if (dut.l1_drain != 0) cov_drain++;
+      if (dut.l1_fill_replay != 0) cov_fill_replay++;
+      if (dut.l1_notice_block != 0) cov_notice_block++;
+      if (NP > 1 && dut.l1_peer_s2 != 0 && dut.l1_valid_s2 == {NP{1'b1}}) cov_peer_join++;
+      for (int k = 0; k < NP * 16; k++) begin
+        if (open_v[k] && cyc - open_cyc[k] == 3000) begin
+          fail($sformatf("port %0d id %0d open for 3000 cycles", k / 16, k % 16));
+          for (int s = 0; s < NP * 8; s++)
+          $display(
+              "  slot %0d state %0d mq %0d id %0d va %0h",
+              s,
+              dut.l1_sl_state_q[s],
+              dut.l1_sl_mq_q[s],
+              dut.l1_sl_id_q[s],
+              dut.l1_sl_va_q[s]
+          );
+          for (int m = 0; m < 8; m++)
+          $display("  mq %0d state %0d open %0d", m, dut.u_missq.mq_state_q[m], mq_open[m]);
+          $display("  inflight %0d fill_next %0d", inflight.size(), fill_next_v);
+        end
+      end
+      if (dut.l1_fill_accept && fill_rec[RREC_EPOCH_LSB+:EPOCH_W] != dut.l1_epoch_q)
+        single_old_accept++;
+    end
+    cyc++;
+    if (cyc > max_cycles) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cyc);
+      $finish;
+    end
+  end
+
+  // Trace one port and ID when asked
+  int trace_port = -1;
+  int trace_id = -1;
+  initial begin
+    void'($value$plusargs("trace_port=%d", trace_port));
+    void'($value$plusargs("trace_id=%d", trace_id));
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && trace_port >= 0) begin
+      int p;
+      p = trace_port;
+      if (lk_req_valid[p] && lk_req_ready[p] && lk_req_id[p*4+:4] == trace_id)
+        $display(
+            "TRACE %0d accept va %0h acc %0d user %0d",
+            cyc,
+            lk_req_va[p*48+:48],
+            lk_req_acc[p*2+:2],
+            lk_req_user[p]
+        );
+      if (dut.l1_valid_s2[p] && dut.l1_id_s2[p*4+:4] == trace_id)
+        $display(
+            "TRACE %0d s2 replay %0d hit %0d any %0d wait %0d rpl %0d idx %0d slot %0d mqvec %b prev %b peer %b busy %b fill %0d fk %0d frees %0d",
+            cyc,
+            dut.l1_replay_s2[p],
+            dut.l1_hit_s2[p],
+            dut.l1_any_s2[p],
+            dut.l1_to_wait_s2[p],
+            dut.l1_to_replay_s2[p],
+            dut.l1_wait_idx_s2[p*3+:3],
+            dut.l1_new_slot_s2[p*3+:3],
+            dut.l1_mqvec_s2[p*8+:8],
+            dut.l1_prev_s2,
+            dut.l1_peer_s2,
+            dut.l1_mq_busy,
+            fill_valid,
+            dut.l1_fk_idx_q,
+            dut.l1_fill_frees
+        );
+      for (int s = 0; s < 8; s++) begin
+        if (dut.l1_sl_id_q[p*8+s] == trace_id && dut.l1_sl_state_q[p*8+s] != 0)
+          $display(
+              "TRACE %0d slot %0d state %0d mq %0d ans %0d rpl %0d",
+              cyc,
+              s,
+              dut.l1_sl_state_q[p*8+s],
+              dut.l1_sl_mq_q[p*8+s],
+              dut.l1_fill_answer[p*8+s],
+              dut.l1_fill_replay[p*8+s]
+          );
+      end
+      if (lk_rsp_valid[p] && lk_rsp_id[p*4+:4] == trace_id) $display("TRACE %0d response", cyc);
+      if (fill_valid) $display("TRACE %0d fill mq %0d status %0d", cyc, fill_mqid, fill_rec[1:0]);
+      if (notice_valid) $display("TRACE %0d notice mq %0d", cyc, notice_mqid);
+    end
+  end
+
+  // Drive at the falling edge
+
+  function automatic bit id_busy(int p, int id);
+    return open_v[p*16+id] || (pend_v[p] && pend_id[p] == id);
+  endfunction
+
+  task automatic drive_idle();
+    lk_req_valid = '0;
+    notice_valid = 0;
+    fill_valid = 0;
+    sdn_bc_valid = 0;
+    sdn_bc_first = 0;
+    sdn_bc_last = 0;
+    sdn_bc_single = 0;
+    mreq_ready = 0;
+  endtask
+
+  bit [INVD_W-1:0] cur_desc;
+
+  task automatic start_batch(int n);
+    batch_desc.delete();
+    for (int i = 0; i < n; i++) begin
+      bit [INVD_W-1:0] d;
+      bit [CTX_W-1:0] c;
+      bit [3:0] t;
+      c = ctx_pool[$urandom_range(NCTX-1)];
+      t = 4'($urandom_range(7));
+      d = 0;
+      d[INVD_TYPE_LSB+:INV_TYPE_W] = t;
+      d[INVD_PAGE_LSB+:PN_W] = rand_va() >> 12;
+      d[INVD_TAGID_LSB+:TAGID_W] = c[CTX_TAGID_LSB+:TAGID_W];
+      d[INVD_VMID_LSB+:VMID_W] = c[CTX_VMID_LSB+:VMID_W];
+      batch_desc.push_back(d);
+      inv_type_count[t]++;
+      // Edit the tables ahead of the invalidation
+      foreach (seen[id]) begin
+        if (covers(d, seen[id])) gen_cur[id] = gen_of(id) + 1;
+      end
+    end
+    batch_len = n;
+    batch_pos = 0;
+    batch_wait_ack = 1;
+    epoch = epoch + 1'b1;
+    batches++;
+  endtask
+
+  function automatic bit old_in_flight();
+    foreach (inflight[i]) if (inflight[i].epoch != epoch) return 1;
+    if (fill_next_v && fill_next.epoch != epoch) return 1;
+    return 0;
+  endfunction
+
+  int ctx_sel = 2;
+  int ctx_hold = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      drive_idle();
+    end else begin
+      // Model fill, one cycle after its notice
+      fill_valid = 0;
+      if (fill_next_v) begin
+        fill_valid = 1;
+        fill_mqid = fill_next.mqid;
+        fill_rec = fill_next.rec;
+        fill_cur = fill_next;
+        fill_next_v = 0;
+      end
+      // Model notice, sometimes withdrawn
+      notice_valid = 0;
+      foreach (inflight[i]) begin
+        if (inflight[i].due <= cyc) begin
+          notice_valid = 1;
+          notice_mqid  = inflight[i].mqid;
+          if (!fixed_latency && $urandom_range(99) < 5) begin
+            inflight[i].due = cyc + 1 + $urandom_range(6);
+          end else begin
+            fill_next   = inflight[i];
+            fill_next_v = 1;
+            inflight.delete(i);
+          end
+          break;
+        end
+      end
+      mreq_ready = fixed_latency ? 1'b1 : ($urandom_range(99) < mreq_ready_pct);
+
+      // Context switches
+      if (run_random) begin
+        if (ctx_hold == 0) begin
+          ctx_sel  = $urandom_range(NCTX - 1);
+          ctx_hold = ctx_hold_min + $urandom_range(ctx_hold_min * 10);
+        end else ctx_hold--;
+        csr_ctx = ctx_pool[ctx_sel];
+      end
+
+      // Lookup requests
+      for (int p = 0; p < NP; p++) begin
+        if (!pend_v[p]) begin
+          if (dq[p].size() > 0) begin
+            dreq_t d;
+            d = dq[p].pop_front();
+            pend_v[p] = 1;
+            pend_va[p] = d.va;
+            pend_acc[p] = (IS_ITLB != 0) ? ACC_FETCH : d.acc;
+            pend_user[p] = d.user;
+            pend_tag[p] = d.tag;
+            if (d.bc_off >= 0) begin
+              force_pending = 1;
+              force_cyc = cyc + d.bc_off;
+            end
+          end else if (run_random && $urandom_range(99) < req_pct) begin
+            pend_v[p] = 1;
+            pend_va[p] = rand_va();
+            pend_acc[p] = (IS_ITLB != 0) ?
+                ACC_FETCH : (($urandom_range(99) < 35) ? ACC_STORE : ACC_LOAD);
+            pend_user[p] = ($urandom_range(99) < 50);
+            pend_tag[p] = -1;
+          end
+          if (pend_v[p]) begin
+            int id;
+            id = $urandom_range(15);
+            for (int t = 0; t < 16 && id_busy(p, id); t++) id = (id + 1) % 16;
+            if (id_busy(p, id)) pend_v[p] = 0;
+            else pend_id[p] = 4'(id);
+          end
+        end
+        lk_req_valid[p] = pend_v[p];
+        lk_req_id[p*LK_ID_W+:LK_ID_W] = pend_id[p];
+        lk_req_va[p*VA_W+:VA_W] = pend_va[p];
+        lk_req_acc[p*ACC_W+:ACC_W] = pend_acc[p];
+        lk_req_user[p] = pend_user[p];
+      end
+
+      // Shootdown broadcast
+      sdn_bc_valid  = 0;
+      sdn_bc_first  = 0;
+      sdn_bc_last   = 0;
+      sdn_bc_single = 0;
+      if (force_pending && cyc == force_cyc) begin
+        force_pending = 0;
+        batch_desc.delete();
+        batch_desc.push_back(force_desc);
+        foreach (seen[id]) if (covers(force_desc, seen[id])) gen_cur[id] = gen_of(id) + 1;
+        batch_len = 1;
+        batch_pos = 1;
+        batch_wait_ack = 1;
+        epoch = epoch + 1'b1;
+        batches++;
+        sdn_bc_valid = 1;
+        sdn_bc_desc = force_desc;
+        sdn_bc_epoch = epoch;
+        sdn_bc_first = 1;
+        sdn_bc_last = 1;
+        sdn_bc_single = 1;
+        batch_ack_deadline = cyc + 3;
+      end else if (batch_wait_ack && batch_pos < batch_len) begin
+        sdn_bc_valid  = 1;
+        sdn_bc_desc   = batch_desc[batch_pos];
+        sdn_bc_epoch  = epoch;
+        sdn_bc_first  = (batch_pos == 0);
+        sdn_bc_last   = (batch_pos == batch_len - 1);
+        sdn_bc_single = (batch_len == 1);
+        batch_pos++;
+        if (batch_pos == batch_len) batch_ack_deadline = cyc + 3;
+      end else if (batch_wait_ack && cyc > batch_ack_deadline) begin
+        fail("no acknowledgment within two cycles of the last descriptor");
+        batch_wait_ack = 0;
+      end else if (inv_enable && !batch_wait_ack && !old_in_flight() && $urandom_range(
+              999
+          ) < inv_permille) begin
+        start_batch(1 + (($urandom_range(99) < 50) ? 0 : $urandom_range(2)));
+        sdn_bc_valid = 1;
+        sdn_bc_desc = batch_desc[0];
+        sdn_bc_epoch = epoch;
+        sdn_bc_first = 1;
+        sdn_bc_last = (batch_len == 1);
+        sdn_bc_single = (batch_len == 1);
+        batch_pos = 1;
+        if (batch_pos == batch_len) batch_ack_deadline = cyc + 3;
+      end
+
+    end
+  end
+
+  // Helpers for the test sequences
+
+  task automatic clear_state();
+    for (int k = 0; k < NP * 16; k++) open_v[k] = 0;
+    for (int p = 0; p < NP; p++) begin
+      pend_v[p] = 0;
+      dq[p].delete();
+    end
+    inflight.delete();
+    fill_next_v = 0;
+    for (int i = 0; i < 8; i++) mq_open[i] = 0;
+    batch_wait_ack = 0;
+    batch_len = 0;
+    batch_pos = 0;
+    epoch = 0;
+    foreach (gen_cur[id]) gen_done[id] = gen_cur[id];
+  endtask
+
+  task automatic do_reset(int cycles);
+    @(negedge clk);
+    rst_n = 0;
+    clear_state();
+    drive_idle();
+    repeat (cycles) begin
+      @(posedge clk);
+      if (lk_req_ready != '0) fail("ready high in reset");
+      if (lk_rsp_valid != '0 || mreq_valid || inv_ack) fail("valid output high in reset");
+    end
+    @(negedge clk);
+    rst_n = 1;
+  endtask
+
+  function automatic bit all_quiet();
+    for (int k = 0; k < NP * 16; k++) if (open_v[k]) return 0;
+    for (int p = 0; p < NP; p++) if (pend_v[p] || dq[p].size() > 0) return 0;
+    return !batch_wait_ack;
+  endfunction
+
+  task automatic drain(int limit);
+    int t0;
+    t0 = cyc;
+    while (!all_quiet()) begin
+      @(posedge clk);
+      if (cyc - t0 > limit) begin
+        fail("outstanding lookups not answered while draining");
+        for (int k = 0; k < NP * 16; k++)
+        if (open_v[k])
+          $display(
+              "  open port %0d id %0d va %0h since %0d", k / 16, k % 16, open_va[k], open_cyc[k]
+          );
+        return;
+      end
+    end
+  endtask
+
+  int tag_next = 0;
+
+  function automatic int push_req(int p, bit [47:0] va, bit [1:0] acc, bit user);
+    dreq_t d;
+    d.va = va;
+    d.acc = acc;
+    d.user = user;
+    d.tag = tag_next++;
+    d.bc_off = -1;
+    dq[p].push_back(d);
+    return d.tag;
+  endfunction
+
+  // Find a fresh 4 KiB nested page with the wanted attributes
+  function automatic bit [47:0] find_page(bit [CTX_W-1:0] ctx, int want, int salt);
+    for (int n = 0; n < 100000; n++) begin
+      bit [35:0] vpn;
+      page_t pg;
+      attr_t a;
+      vpn = 36'h123400000 + 36'(salt) * 36'h40000 + 36'(n) * 36'h200 + 36'(n % 7);
+      pg  = page_of(ctx, vpn);
+      a   = attr_of(pg, vpn, gen_of(pg.id));
+      if (pg.size != SIZE_4K || !a.present || a.s2fault || !a.perm[PERM_R]) continue;
+      if (IS_ITLB != 0 && !a.perm[PERM_X]) continue;
+      if (seen.exists(pg.id)) continue;
+      if (want == 0 && a.perm[PERM_W_BIT] && a.perm[PERM_U]) return {vpn, 12'h010};
+      if (want == 1 && !a.perm[PERM_U]) return {vpn, 12'h020};
+      if (want == 2 && a.perm[PERM_U]) return {vpn, 12'h030};
+    end
+    fail("no page with the wanted attributes");
+    return 0;
+  endfunction
+
+  task automatic wait_tag(int tag, int limit);
+    int t0;
+    t0 = cyc;
+    while (!res_rsp.exists(
+        tag
+    )) begin
+      @(posedge clk);
+      if (cyc - t0 > limit) begin
+        fail($sformatf("directed request %0d not answered", tag));
+        return;
+      end
+    end
+  endtask
+
+  // Parity injection by hierarchical reference
+
+  int flips = 0;
+  int flips_seen = 0;
+  int flips_masked = 0;
+
+  // Entry state that a lookup must reject, from the raw array bits
+  function automatic bit entry_bad(int idx);
+    bit vld;
+    bit dup;
+    vld = dut.u_array.l1_vld_q[idx];
+    dup = dut.u_array.l1_vld_dup_q[idx];
+    if (vld != dup) return 1;
+    return vld && (^{vld, dut.u_array.l1_tag_q[idx], dut.u_array.l1_data_q[idx],
+                      dut.u_array.l1_par_q[idx]});
+  endfunction
+
+  task automatic inject_flip();
+    int idx;
+    int field;
+    int bitn;
+    int ras_before;
+    bit expect_event;
+    @(negedge clk);
+    idx   = $urandom_range(ENTRIES - 1);
+    field = $urandom_range(4);
+    if (!dut.u_array.l1_vld_q[idx] && field < 3) field = 3;
+    expect_event = 1;
+    case (field)
+      0: begin
+        bitn = $urandom_range(102);
+        dut.u_array.l1_tag_q[idx][bitn] = ~dut.u_array.l1_tag_q[idx][bitn];
+      end
+      1: begin
+        bitn = $urandom_range(47);
+        dut.u_array.l1_data_q[idx][bitn] = ~dut.u_array.l1_data_q[idx][bitn];
+      end
+      2: dut.u_array.l1_par_q[idx] = ~dut.u_array.l1_par_q[idx];
+      3: dut.u_array.l1_vld_q[idx] = ~dut.u_array.l1_vld_q[idx];
+      default: dut.u_array.l1_vld_dup_q[idx] = ~dut.u_array.l1_vld_dup_q[idx];
+    endcase
+    flips++;
+    ras_before = ras_count;
+    // Keep a lookup in stage 1 so the error is found
+    for (int t = 0; t < 40 && ras_count == ras_before; t++) begin
+      if (!pend_v[0] && dq[0].size() == 0) void'(push_req(0, rand_va(), ACC_LOAD, 0));
+      @(posedge clk);
+    end
+    // A fill or clear that rewrote the entry first repairs it silently
+    if (ras_count == ras_before && entry_bad(idx))
+      fail($sformatf("flip of entry %0d field %0d raised no event", idx, field));
+    else if (ras_count == ras_before) flips_masked++;
+    else flips_seen++;
+    if (entry_bad(idx)) fail($sformatf("entry %0d still in error after detection", idx));
+  endtask
+
+  // Test sequences
+
+  task automatic test_random(bit with_flips, bit with_resets);
+    int end_cyc;
+    int next_flip;
+    int next_reset;
+    $display("random traffic: %0d ports, flips %0d, resets %0d", NP, with_flips, with_resets);
+    run_checks_random = 1;
+    run_random = 1;
+    inv_enable = 1;
+    end_cyc = cyc + 30000;
+    next_flip = cyc + 500;
+    next_reset = cyc + 9000;
+    while (cyc < end_cyc) begin
+      @(posedge clk);
+      if (cyc % 5000 == 0)
+        $display(
+            "cycle %0d: accepted %0d answered %0d misses %0d batches %0d flips %0d",
+            cyc,
+            accepted,
+            answered,
+            mreq_count,
+            batches,
+            flips
+        );
+      if (with_flips && cyc >= next_flip && !batch_wait_ack) begin
+        inv_enable = 0;
+        inject_flip();
+        inv_enable = 1;
+        next_flip  = cyc + 300 + $urandom_range(600);
+      end
+      if (with_resets && cyc >= next_reset) begin
+        $display("cycle %0d: reset under traffic", cyc);
+        do_reset(3);
+        @(posedge clk);
+        if (lk_req_ready != {NP{1'b1}}) fail("ready low in the first cycle after reset");
+        next_reset = cyc + 9000;
+      end
+    end
+    run_random = 0;
+    inv_enable = 0;
+    drain(20000);
+  endtask
+
+  task automatic test_directed();
+    bit [CTX_W-1:0] c;
+    bit [47:0] va;
+    bit [47:0] vb;
+    int t0;
+    int t1;
+    int hits[$];
+    int tb;
+    int lat_max;
+    int lat_min;
+    string mk;
+    c = ctx_pool[2];
+    csr_ctx = c;
+    fixed_latency = 1;
+    repeat (3) @(posedge clk);
+
+    // Load and store to one fresh page in one cycle
+    if (NP >= 2) begin
+      $display("directed: load and store to one fresh page in one cycle");
+      va = find_page(c, 0, 1);
+      t0 = push_req(0, va, ACC_LOAD, 0);
+      t1 = push_req(1, va + 48'h8, ACC_STORE, 0);
+      wait_tag(t0, 200);
+      wait_tag(t1, 200);
+      if (res_acc_cyc[t0] != res_acc_cyc[t1]) fail("load and store not accepted in one cycle");
+      if (res_rsp[t0].status != STATUS_OK || res_rsp[t1].status != STATUS_OK)
+        fail("load or store not translated");
+      mk = $sformatf("%0h|%0h", c, va[47:12]);
+      if (!mreq_key_count.exists(mk) || mreq_key_count[mk] < 2)
+        fail("store answered without its own miss request");
+      $display("  load latency %0d, store latency %0d, miss requests %0d", res_lat[t0],
+               res_lat[t1], mreq_key_count[mk]);
+      drain(200);
+    end else $display("directed: load and store case needs a data port, not run on this build");
+
+    // Supervisor allocates, user merges on a supervisor-only page
+    $display("directed: supervisor and user merged on a supervisor page");
+    va = find_page(c, 1, 2);
+    t0 = push_req(0, va, ACC_LOAD, 0);
+    t1 = push_req(NP - 1, va + 48'h10, ACC_LOAD, 1);
+    wait_tag(t0, 200);
+    wait_tag(t1, 200);
+    if (NP >= 2 && res_acc_cyc[t0] != res_acc_cyc[t1]) fail("requests not accepted in one cycle");
+    if (res_rsp[t0].status != STATUS_OK) fail("supervisor request not translated");
+    if (res_rsp[t1].status != STATUS_FAULT || res_rsp[t1].fcause != CAUSE_PERM_USER)
+      fail("user request not faulted");
+    mk = $sformatf("%0h|%0h", c, va[47:12]);
+    if (!mreq_key_count.exists(mk) || mreq_key_count[mk] < 2)
+      fail("user request answered without its own miss request");
+    drain(200);
+
+    // User allocates and faults, supervisor merged behind it
+    $display("directed: user fault does not answer a merged supervisor request");
+    va = find_page(c, 1, 3);
+    t0 = push_req(0, va, ACC_LOAD, 1);
+    t1 = push_req(NP - 1, va + 48'h10, ACC_LOAD, 0);
+    wait_tag(t0, 200);
+    wait_tag(t1, 200);
+    if (res_rsp[t0].status != STATUS_FAULT) fail("user request not faulted");
+    if (res_rsp[t1].status != STATUS_OK) fail("supervisor request not translated");
+    drain(200);
+
+    // Miss latency with an idle port, L2-hit timing
+    $display("directed: miss latency with an idle port");
+    va = find_page(c, 2, 4);
+    t0 = push_req(0, va, ACC_LOAD, 0);
+    wait_tag(t0, 200);
+    $display("PERF l1_l2hit_fill_latency_idle_cycles=%0d target=9", res_lat[t0]);
+    if (res_lat[t0] > 9) fail("L2-hit fill latency above nine cycles with an idle port");
+    drain(200);
+
+    // Fill arriving while a hit stream runs on the port
+    $display("directed: fill during a hit stream on the same port");
+    va = find_page(c, 2, 5);
+    vb = find_page(c, 2, 6);
+    t0 = push_req(0, va, ACC_LOAD, 0);
+    wait_tag(t0, 200);
+    drain(200);
+    tb = push_req(0, vb, ACC_LOAD, 0);
+    hits.delete();
+    for (int i = 0; i < 40; i++) hits.push_back(push_req(0, va + 48'(i * 8), ACC_LOAD, 0));
+    foreach (hits[i]) wait_tag(hits[i], 400);
+    wait_tag(tb, 400);
+    lat_max = 0;
+    lat_min = 99;
+    foreach (hits[i]) begin
+      if (res_lat[hits[i]] > lat_max) lat_max = res_lat[hits[i]];
+      if (res_lat[hits[i]] < lat_min) lat_min = res_lat[hits[i]];
+    end
+    $display("PERF l1_hit_latency_cycles_min=%0d max=%0d target=2", lat_min, lat_max);
+    $display("PERF l1_l2hit_fill_latency_under_hits_cycles=%0d target=9", res_lat[tb]);
+    if (lat_max != 2 || lat_min != 2) fail("hit latency not two cycles during a fill");
+    if (res_lat[tb] > 9) fail("L2-hit fill latency above nine cycles under hits");
+    drain(400);
+
+    // Hit throughput on every port
+    $display("directed: hit throughput");
+    hits.delete();
+    t0 = cyc;
+    for (int i = 0; i < 200; i++) begin
+      for (int p = 0; p < NP; p++) hits.push_back(push_req(p, va + 48'(i * 8), ACC_LOAD, 0));
+    end
+    foreach (hits[i]) wait_tag(hits[i], 2000);
+    lat_max = 0;
+    foreach (hits[i]) if (res_lat[hits[i]] > lat_max) lat_max = res_lat[hits[i]];
+    $display("PERF l1_hit_rate_per_port=%0.3f hits per cycle (%0d hits, %0d ports, %0d cycles)",
+             real'(hits.size()) / NP / real'(cyc - t0 - 3), hits.size(), NP, cyc - t0 - 3);
+    if (lat_max != 2) fail("hit latency above two cycles in the throughput run");
+    if (cyc - t0 - 3 > 200 + 8) fail("hits did not stream one per port per cycle");
+    drain(400);
+    fixed_latency = 0;
+  endtask
+
+  // Two sound entries made to hold one page: multi-hit path
+  task automatic test_multihit();
+    bit [CTX_W-1:0] c;
+    bit [47:0] va;
+    int t0;
+    int src;
+    int dst;
+    int ras_before;
+    c = ctx_pool[2];
+    csr_ctx = c;
+    fixed_latency = 1;
+    repeat (3) @(posedge clk);
+    $display("directed: multi-hit from a duplicated entry");
+    va = find_page(c, 2, 7);
+    t0 = push_req(0, va, ACC_LOAD, 0);
+    wait_tag(t0, 200);
+    drain(200);
+    src = -1;
+    dst = -1;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (dut.u_array.l1_vld_q[i] && src < 0) src = i;
+      else if (!dut.u_array.l1_vld_q[i] && dst < 0) dst = i;
+    end
+    @(negedge clk);
+    dut.u_array.l1_tag_q[dst] = dut.u_array.l1_tag_q[src];
+    dut.u_array.l1_data_q[dst] = dut.u_array.l1_data_q[src];
+    dut.u_array.l1_par_q[dst] = dut.u_array.l1_par_q[src];
+    dut.u_array.l1_vld_q[dst] = 1;
+    dut.u_array.l1_vld_dup_q[dst] = 1;
+    ras_before = ras_count;
+    t0 = push_req(0, va, ACC_LOAD, 0);
+    for (int t = 0; t < 20 && ras_count == ras_before; t++) @(posedge clk);
+    if (ras_count == ras_before) fail("multi-hit raised no event");
+    if (dut.u_array.l1_vld_q[src] || dut.u_array.l1_vld_q[dst])
+      fail("multi-hit entries not invalidated");
+    wait_tag(t0, 200);
+    if (res_lat[t0] == 2) fail("multi-hit answered as a hit");
+    drain(200);
+    fixed_latency = 0;
+  endtask
+
+  // Descriptor arriving while a hit to its page is in flight
+  task automatic test_kill();
+    bit [CTX_W-1:0] c;
+    bit [47:0] va;
+    int t0;
+    dreq_t d;
+    c = ctx_pool[2];
+    csr_ctx = c;
+    fixed_latency = 1;
+    repeat (3) @(posedge clk);
+    for (int off = 0; off < 3; off++) begin
+      $display("directed: descriptor %0d cycles after a hit is accepted", off);
+      va = find_page(c, 2, 10 + off);
+      t0 = push_req(0, va, ACC_LOAD, 0);
+      wait_tag(t0, 200);
+      drain(200);
+      force_desc = 0;
+      force_desc[INVD_TYPE_LSB+:INV_TYPE_W] = INV_GUEST_VA;
+      force_desc[INVD_PAGE_LSB+:PN_W] = va[47:12];
+      force_desc[INVD_TAGID_LSB+:TAGID_W] = c[CTX_TAGID_LSB+:TAGID_W];
+      force_desc[INVD_VMID_LSB+:VMID_W] = c[CTX_VMID_LSB+:VMID_W];
+      d.va = va + 48'h40;
+      d.acc = ACC_LOAD;
+      d.user = 0;
+      d.tag = tag_next++;
+      d.bc_off = off;
+      dq[0].push_back(d);
+      wait_tag(d.tag, 200);
+      $display("  latency %0d", res_lat[d.tag]);
+      if (off < 2 && res_lat[d.tag] == 2) fail("hit returned from an entry cleared after its read");
+      if (off == 2 && res_lat[d.tag] != 2) fail("hit read before the descriptor was not returned");
+      drain(200);
+    end
+    fixed_latency = 0;
+  endtask
+
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    else void'($urandom(seed));
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    $display("tb_l1tlb: test %s seed %0d entries %0d ports %0d", test_name, seed, ENTRIES, NP);
+    csr_ctx = ctx_pool[2];
+    lk_req_id = '0;
+    lk_req_va = '0;
+    lk_req_acc = '0;
+    lk_req_user = '0;
+    fill_mqid = 0;
+    fill_rec = 0;
+    notice_mqid = 0;
+    sdn_bc_desc = 0;
+    sdn_bc_epoch = 0;
+    drive_idle();
+    do_reset(4);
+    @(posedge clk);
+    if (lk_req_ready != {NP{1'b1}}) fail("ready low in the first cycle after reset");
+
+    case (test_name)
+      "random": test_random(0, 0);
+      "random_faults": test_random(1, 1);
+      "random_hot": begin
+        inv_permille = 3;
+        ctx_hold_min = 300;
+        va_spread = 3;
+        req_pct = 90;
+        test_random(0, 0);
+      end
+      "directed": test_directed();
+      "multihit": test_multihit();
+      "kill": test_kill();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    $display("accepted %0d answered %0d ok %0d faults %0d errors %0d misses %0d", accepted,
+             answered, ok_count, fault_count, error_count, mreq_count);
+    $display(
+        "batches %0d acks %0d drops %0d old fills kept %0d flips %0d found %0d rewritten %0d events %0d",
+        batches, acks, drop_count, single_old_accept, flips, flips_seen, flips_masked, ras_count);
+    $display("invalidation types: %0d %0d %0d %0d %0d %0d %0d %0d", inv_type_count[0],
+             inv_type_count[1], inv_type_count[2], inv_type_count[3], inv_type_count[4],
+             inv_type_count[5], inv_type_count[6], inv_type_count[7]);
+    $display("coverage: replays %0d drains %0d fill replays %0d notice blocks %0d peer merges %0d",
+             cov_replay, cov_drain, cov_fill_replay, cov_notice_block, cov_peer_join);
+    if (run_checks_random) begin
+      $display("PERF l1_random_two_cycle_fraction=%0.3f (%s)", real'(lat2_count) / answered,
+               test_name);
+      if (drop_count == 0 || single_old_accept == 0) fail("epoch rule paths not reached");
+      if (cov_replay == 0 || cov_drain == 0 || cov_fill_replay == 0 || cov_notice_block == 0)
+        fail("miss paths not reached");
+      if (error_count == 0 || fault_count == 0) fail("no fault or error answered");
+      for (int t = 0; t < 8; t++) if (inv_type_count[t] == 0) fail("invalidation type not sent");
+    end
+    if (accepted == 0 || answered == 0) fail("no traffic");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

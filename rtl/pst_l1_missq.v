@@ -1,0 +1,193 @@
+// L1 TLB merging miss queue
+
+module pst_l1_missq (
+    clk,
+    rst_n,
+    s1_key,
+    s1_match,
+    busy,
+    free_any,
+    alloc_valid,
+    alloc_idx,
+    alloc_key,
+    alloc_acc,
+    alloc_user,
+    sel_idx,
+    sel_key,
+    sel_acc,
+    sel_user,
+    sel_wait,
+    done_valid,
+    done_idx,
+    done_resend,
+    mreq_valid,
+    mreq_ready,
+    mreq
+);
+  parameter NUM_PORTS = 1;
+  parameter CORE_ID = 0;
+  `include "pst_defs.vh"
+
+  localparam MQ_N = 8;
+  localparam KEY_W = CTX_W + PN_W;
+
+  localparam [1:0] MQ_FREE = 2'd0;
+  localparam [1:0] MQ_SEND = 2'd1;
+  localparam [1:0] MQ_WAIT = 2'd2;
+
+  input clk;
+  input rst_n;
+  input [NUM_PORTS*KEY_W-1:0] s1_key;
+  output [NUM_PORTS*MQ_N-1:0] s1_match;
+  output [MQ_N-1:0] busy;
+  output free_any;
+  input [NUM_PORTS-1:0] alloc_valid;
+  input [NUM_PORTS*MQ_ID_W-1:0] alloc_idx;
+  input [NUM_PORTS*KEY_W-1:0] alloc_key;
+  input [NUM_PORTS*ACC_W-1:0] alloc_acc;
+  input [NUM_PORTS-1:0] alloc_user;
+  input [MQ_ID_W-1:0] sel_idx;
+  output [KEY_W-1:0] sel_key;
+  output [ACC_W-1:0] sel_acc;
+  output sel_user;
+  output sel_wait;
+  input done_valid;
+  input [MQ_ID_W-1:0] done_idx;
+  input done_resend;
+  output mreq_valid;
+  input mreq_ready;
+  output [MREQ_W-1:0] mreq;
+
+  reg [1:0] mq_state_q[0:MQ_N-1];
+  reg [KEY_W-1:0] mq_key_q[0:MQ_N-1];
+  reg [ACC_W-1:0] mq_acc_q[0:MQ_N-1];
+  reg [MQ_N-1:0] mq_user_q;
+  reg mq_out_valid_q;
+  reg [MREQ_W-1:0] mq_out_q;
+
+  reg [NUM_PORTS*MQ_N-1:0] mq_match_s1;
+  reg [MQ_N-1:0] mq_busy;
+  reg [MQ_N-1:0] mq_send;
+  reg mq_load;
+  reg mq_load_found;
+  reg [MQ_ID_W-1:0] mq_load_idx;
+  reg mq_load_new;
+  reg [MQ_N-1:0] mq_new_send;
+
+
+  // Match stage-1 keys and list busy entries
+  always @* begin : b_match
+    integer i;
+    integer p;
+    mq_match_s1 = {NUM_PORTS * MQ_N{1'b0}};
+    mq_busy = {MQ_N{1'b0}};
+    mq_send = {MQ_N{1'b0}};
+    for (i = 0; i < MQ_N; i = i + 1) begin
+      mq_busy[i] = (mq_state_q[i] != MQ_FREE);
+      mq_send[i] = (mq_state_q[i] == MQ_SEND);
+      for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        mq_match_s1[p*MQ_N+i] = mq_busy[i] && (mq_key_q[i] == s1_key[p*KEY_W+:KEY_W]);
+      end
+    end
+  end
+
+  assign s1_match = mq_match_s1;
+  assign busy = mq_busy;
+  assign free_any = !(&mq_busy);
+
+  // Read one entry for the fill path
+  assign sel_key = mq_key_q[sel_idx];
+  assign sel_acc = mq_acc_q[sel_idx];
+  assign sel_user = mq_user_q[sel_idx];
+  assign sel_wait = (mq_state_q[sel_idx] == MQ_WAIT);
+
+  // Choose the next request for the output register
+  // Older resends go first. A new entry goes straight out when nothing
+  // waits, which keeps the miss request in the cycle after stage 2.
+  always @* begin : b_load
+    integer i;
+    integer p;
+    mq_load = !mq_out_valid_q || mreq_ready;
+    mq_load_found = 1'b0;
+    mq_load_idx = {MQ_ID_W{1'b0}};
+    mq_load_new = 1'b0;
+    for (i = MQ_N - 1; i >= 0; i = i - 1) begin
+      if (mq_send[i]) begin
+        mq_load_found = 1'b1;
+        mq_load_idx   = i[MQ_ID_W-1:0];
+      end
+    end
+    if (!mq_load_found) begin
+      for (p = NUM_PORTS - 1; p >= 0; p = p - 1) begin
+        if (alloc_valid[p]) begin
+          mq_load_found = 1'b1;
+          mq_load_new   = 1'b1;
+          mq_load_idx   = alloc_idx[p*MQ_ID_W+:MQ_ID_W];
+        end
+      end
+    end
+    mq_load = mq_load && mq_load_found;
+    mq_new_send = {MQ_N{1'b0}};
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin
+      if (alloc_valid[p]) mq_new_send[alloc_idx[p*MQ_ID_W+:MQ_ID_W]] = 1'b1;
+    end
+  end
+
+  // Update entry states
+  always @(posedge clk or negedge rst_n) begin : b_state
+    integer i;
+    if (!rst_n) begin
+      for (i = 0; i < MQ_N; i = i + 1) mq_state_q[i] <= MQ_FREE;
+      mq_out_valid_q <= 1'b0;
+    end else begin
+      for (i = 0; i < MQ_N; i = i + 1) begin
+        if (mq_new_send[i]) mq_state_q[i] <= MQ_SEND;
+      end
+      if (done_valid) mq_state_q[done_idx] <= done_resend ? MQ_SEND : MQ_FREE;
+      if (mq_load) mq_state_q[mq_load_idx] <= MQ_WAIT;
+      if (mq_load) mq_out_valid_q <= 1'b1;
+      else if (mreq_ready) mq_out_valid_q <= 1'b0;
+    end
+  end
+
+  // Capture entry payloads
+  always @(posedge clk) begin : b_payload
+    integer p;
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin
+      if (alloc_valid[p]) begin
+        mq_key_q[alloc_idx[p*MQ_ID_W+:MQ_ID_W]]  <= alloc_key[p*KEY_W+:KEY_W];
+        mq_acc_q[alloc_idx[p*MQ_ID_W+:MQ_ID_W]]  <= alloc_acc[p*ACC_W+:ACC_W];
+        mq_user_q[alloc_idx[p*MQ_ID_W+:MQ_ID_W]] <= alloc_user[p];
+      end
+    end
+  end
+
+  // Build the outgoing request
+  always @(posedge clk) begin : b_out
+    integer p;
+    if (mq_load && mq_load_new) begin
+      mq_out_q <= 0;
+      for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        if (alloc_valid[p] && (alloc_idx[p*MQ_ID_W+:MQ_ID_W] == mq_load_idx)) begin
+          mq_out_q[MREQ_CTX_LSB+:CTX_W] <= alloc_key[p*KEY_W+PN_W+:CTX_W];
+          mq_out_q[MREQ_VPN_LSB+:PN_W] <= alloc_key[p*KEY_W+:PN_W];
+          mq_out_q[MREQ_ACC_LSB+:ACC_W] <= alloc_acc[p*ACC_W+:ACC_W];
+          mq_out_q[MREQ_USER_LSB] <= alloc_user[p];
+        end
+      end
+      mq_out_q[MREQ_CORE_LSB+:CORE_W]  <= CORE_ID[CORE_W-1:0];
+      mq_out_q[MREQ_MQID_LSB+:MQ_ID_W] <= mq_load_idx;
+    end else if (mq_load) begin
+      mq_out_q[MREQ_CTX_LSB+:CTX_W] <= mq_key_q[mq_load_idx][PN_W+:CTX_W];
+      mq_out_q[MREQ_VPN_LSB+:PN_W] <= mq_key_q[mq_load_idx][0+:PN_W];
+      mq_out_q[MREQ_ACC_LSB+:ACC_W] <= mq_acc_q[mq_load_idx];
+      mq_out_q[MREQ_USER_LSB] <= mq_user_q[mq_load_idx];
+      mq_out_q[MREQ_CORE_LSB+:CORE_W] <= CORE_ID[CORE_W-1:0];
+      mq_out_q[MREQ_MQID_LSB+:MQ_ID_W] <= mq_load_idx;
+    end
+  end
+
+  assign mreq_valid = mq_out_valid_q;
+  assign mreq = mq_out_q;
+
+endmodule

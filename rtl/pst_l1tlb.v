@@ -1,0 +1,892 @@
+// L1 TLB
+
+module pst_l1tlb (
+    clk,
+    rst_n,
+    csr_ctx,
+    lk_req_valid,
+    lk_req_ready,
+    lk_req_id,
+    lk_req_va,
+    lk_req_acc,
+    lk_req_user,
+    lk_rsp_valid,
+    lk_rsp_id,
+    lk_rsp_status,
+    lk_rsp_pa,
+    lk_rsp_size,
+    lk_rsp_memtype,
+    lk_rsp_perm,
+    lk_rsp_fault_stage,
+    lk_rsp_fault_level,
+    lk_rsp_fault_cause,
+    lk_rsp_fault_table,
+    lk_rsp_fault_gva,
+    lk_rsp_fault_ipa,
+    mreq_valid,
+    mreq_ready,
+    mreq,
+    notice_valid,
+    notice_mqid,
+    fill_valid,
+    fill_mqid,
+    fill_rec,
+    sdn_bc_valid,
+    sdn_bc_desc,
+    sdn_bc_epoch,
+    sdn_bc_first,
+    sdn_bc_last,
+    sdn_bc_single,
+    inv_ack,
+    old_fill,
+    ras_valid,
+    ras_event
+);
+  parameter ENTRIES = 32;
+  parameter NUM_PORTS = 1;
+  parameter CORE_ID = 0;
+  parameter IS_ITLB = 1;
+  `include "pst_defs.vh"
+  // Coverage functions ignore the descriptor fields that their type does not use.
+  /* verilator lint_off UNUSEDSIGNAL */
+  `include "pst_inv_match.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam SLOTS = 8;
+  localparam SLOT_W = 3;
+  localparam MQ_N = 8;
+  localparam KEY_W = CTX_W + PN_W;
+  localparam NP = NUM_PORTS;
+
+  // Array tag and data layouts, as in pst_l1_array
+  localparam T_MODE_LSB = 0;
+  localparam T_VMID_LSB = T_MODE_LSB + MODE_W;
+  localparam T_TAGID_LSB = T_VMID_LSB + VMID_W;
+  localparam T_ROOT_LSB = T_TAGID_LSB + TAGID_W;
+  localparam T_GLOBAL = T_ROOT_LSB + PN_W;
+  localparam T_VPN_LSB = T_GLOBAL + 1;
+  localparam TAG_W = T_VPN_LSB + PN_W;
+  localparam D_PPN_LSB = 0;
+  localparam D_SIZE_LSB = D_PPN_LSB + PN_W;
+  localparam D_GSIZE_LSB = D_SIZE_LSB + SIZE_W;
+  localparam D_PERM_LSB = D_GSIZE_LSB + SIZE_W;
+  localparam D_MT_LSB = D_PERM_LSB + PERM_W;
+  localparam D_DIRTY = D_MT_LSB + MT_W;
+  localparam DATA_W = D_DIRTY + 1;
+
+  // Stored answer {addr, table, cause, level, stage, perm, memtype, size, status}
+  localparam A_STATUS_LSB = 0;
+  localparam A_SIZE_LSB = A_STATUS_LSB + STATUS_W;
+  localparam A_MT_LSB = A_SIZE_LSB + SIZE_W;
+  localparam A_PERM_LSB = A_MT_LSB + MT_W;
+  localparam A_STAGE = A_PERM_LSB + PERM_W;
+  localparam A_LEVEL_LSB = A_STAGE + 1;
+  localparam A_CAUSE_LSB = A_LEVEL_LSB + 2;
+  localparam A_TABLE = A_CAUSE_LSB + CAUSE_W;
+  localparam A_ADDR_LSB = A_TABLE + 1;
+  localparam ANS_W = A_ADDR_LSB + PA_W;
+
+  // Pending slot states
+  localparam [2:0] SL_FREE = 3'd0;
+  localparam [2:0] SL_WAIT = 3'd1;
+  localparam [2:0] SL_ANSWER = 3'd2;
+  localparam [2:0] SL_REPLAY = 3'd3;
+  localparam [2:0] SL_FLY = 3'd4;
+
+  input clk;
+  input rst_n;
+  input [CTX_W-1:0] csr_ctx;
+  input [NP-1:0] lk_req_valid;
+  output [NP-1:0] lk_req_ready;
+  input [NP*LK_ID_W-1:0] lk_req_id;
+  input [NP*VA_W-1:0] lk_req_va;
+  input [NP*ACC_W-1:0] lk_req_acc;
+  input [NP-1:0] lk_req_user;
+  output [NP-1:0] lk_rsp_valid;
+  output [NP*LK_ID_W-1:0] lk_rsp_id;
+  output [NP*STATUS_W-1:0] lk_rsp_status;
+  output [NP*PA_W-1:0] lk_rsp_pa;
+  output [NP*SIZE_W-1:0] lk_rsp_size;
+  output [NP*MT_W-1:0] lk_rsp_memtype;
+  output [NP*PERM_W-1:0] lk_rsp_perm;
+  output [NP-1:0] lk_rsp_fault_stage;
+  output [NP*2-1:0] lk_rsp_fault_level;
+  output [NP*CAUSE_W-1:0] lk_rsp_fault_cause;
+  output [NP-1:0] lk_rsp_fault_table;
+  output [NP*VA_W-1:0] lk_rsp_fault_gva;
+  output [NP*PA_W-1:0] lk_rsp_fault_ipa;
+  output mreq_valid;
+  input mreq_ready;
+  output [MREQ_W-1:0] mreq;
+  input notice_valid;
+  input [MQ_ID_W-1:0] notice_mqid;
+  input fill_valid;
+  input [MQ_ID_W-1:0] fill_mqid;
+  input [RREC_W-1:0] fill_rec;
+  input sdn_bc_valid;
+  input [INVD_W-1:0] sdn_bc_desc;
+  input [EPOCH_W-1:0] sdn_bc_epoch;
+  input sdn_bc_first;
+  input sdn_bc_last;
+  input sdn_bc_single;
+  output inv_ack;
+  output old_fill;
+  output ras_valid;
+  output [RASE_W-1:0] ras_event;
+
+  // Pending slots, per port
+  reg [2:0] l1_sl_state_q[0:NP*SLOTS-1];
+  reg [MQ_ID_W-1:0] l1_sl_mq_q[0:NP*SLOTS-1];
+  reg [LK_ID_W-1:0] l1_sl_id_q[0:NP*SLOTS-1];
+  reg [VA_W-1:0] l1_sl_va_q[0:NP*SLOTS-1];
+  reg [ACC_W-1:0] l1_sl_acc_q[0:NP*SLOTS-1];
+  reg [NP*SLOTS-1:0] l1_sl_user_q;
+  reg [CTX_W-1:0] l1_sl_ctx_q[0:NP*SLOTS-1];
+  reg [ANS_W-1:0] l1_sl_ans_q[0:NP*SLOTS-1];
+
+  // Stage-2 registers
+  reg [NP-1:0] l1_valid_s2;
+  reg [NP-1:0] l1_replay_s2;
+  reg [NP*SLOT_W-1:0] l1_slot_s2;
+  reg [NP*LK_ID_W-1:0] l1_id_s2;
+  reg [NP*VA_W-1:0] l1_va_s2;
+  reg [NP*ACC_W-1:0] l1_acc_s2;
+  reg [NP-1:0] l1_user_s2;
+  reg [NP*CTX_W-1:0] l1_ctx_s2;
+  reg [NP*ENTRIES-1:0] l1_hitvec_s2;
+  reg [NP*MQ_N-1:0] l1_mqvec_s2;
+  reg [NP*NP-1:0] l1_peer_s2;
+  reg [NP*NP-1:0] l1_prev_s2;
+
+  // Miss-queue entry each stage-2 request ended in, for the next cycle
+  reg [NP-1:0] l1_fwd_valid_q;
+  reg [NP*MQ_ID_W-1:0] l1_fwd_idx_q;
+
+  // Response registers
+  reg [NP-1:0] l1_rsp_valid_q;
+  reg [NP*LK_ID_W-1:0] l1_rsp_id_q;
+  reg [NP*VA_W-1:0] l1_rsp_va_q;
+  reg [NP*ANS_W-1:0] l1_rsp_ans_q;
+
+  // Fill key captured at the notice
+  reg l1_fk_valid_q;
+  reg [MQ_ID_W-1:0] l1_fk_idx_q;
+  reg [KEY_W-1:0] l1_fk_key_q;
+  reg [ACC_W-1:0] l1_fk_acc_q;
+  reg l1_fk_user_q;
+  reg l1_fk_wait_q;
+
+  // Shootdown state
+  reg [EPOCH_W-1:0] l1_epoch_q;
+  reg l1_last_single_q;
+  reg [INVD_W-1:0] l1_last_desc_q;
+  reg l1_ack_q;
+
+  // Error events waiting for the output, parity first then one per port
+  reg [NP:0] l1_ras_pend_q;
+  reg [(NP+1)*VA_W-1:0] l1_ras_addr_q;
+  reg [NP:0] l1_ras_pick;
+  reg [VA_W-1:0] l1_ras_addr;
+
+  // Stage-1 request
+  reg [NP-1:0] l1_rp_sel;
+  reg [NP*SLOT_W-1:0] l1_rp_slot;
+  reg [NP-1:0] l1_valid_s1;
+  reg [NP*LK_ID_W-1:0] l1_id_s1;
+  reg [NP*VA_W-1:0] l1_va_s1;
+  reg [NP*ACC_W-1:0] l1_acc_s1;
+  reg [NP-1:0] l1_user_s1;
+  reg [NP*CTX_W-1:0] l1_ctx_s1;
+  reg [NP*PN_W-1:0] l1_vpn_s1;
+  reg [NP*KEY_W-1:0] l1_key_s1;
+  reg [NP*NP-1:0] l1_peer_s1;
+  reg [NP*NP-1:0] l1_prev_s1;
+  reg [NP-1:0] l1_ready;
+  reg [NP-1:0] l1_block;
+  reg [NP-1:0] l1_cap_ok;
+
+  wire [NP*ENTRIES-1:0] l1_hitvec_s1;
+  wire [ENTRIES-1:0] l1_errvec_s1;
+  wire [NP*MQ_N-1:0] l1_mqvec_s1;
+  wire [NP-1:0] l1_any_s2;
+  wire [NP-1:0] l1_multi_s2;
+  wire [NP*DATA_W-1:0] l1_data_s2;
+  wire [MQ_N-1:0] l1_mq_busy;
+  wire l1_mq_free_any;
+  wire [KEY_W-1:0] l1_sel_key;
+  wire [ACC_W-1:0] l1_sel_acc;
+  wire l1_sel_user;
+  wire l1_sel_wait;
+
+  // Stage-2 decisions
+  reg [NP-1:0] l1_hit_s2;
+  reg [NP-1:0] l1_alloc_s2;
+  reg [NP*MQ_ID_W-1:0] l1_alloc_idx_s2;
+  reg [MQ_N-1:0] l1_mq_taken;
+  reg l1_tgt_found;
+  reg l1_tgt_new;
+  reg [MQ_ID_W-1:0] l1_tgt;
+  reg [NP*KEY_W-1:0] l1_key_s2;
+  reg [NP-1:0] l1_to_replay_s2;
+  reg [NP-1:0] l1_to_wait_s2;
+  reg [NP*MQ_ID_W-1:0] l1_wait_idx_s2;
+  reg [NP*SLOT_W-1:0] l1_new_slot_s2;
+  reg [NP*ANS_W-1:0] l1_hit_ans_s2;
+
+  // Fill decisions
+  reg l1_fill_act;
+  reg l1_fill_ok;
+  reg l1_fill_accept;
+  reg l1_fill_drop;
+  reg l1_fill_frees;
+  reg [TAG_W-1:0] l1_fill_tag;
+  reg [DATA_W-1:0] l1_fill_data;
+  reg [NP*SLOTS-1:0] l1_fill_answer;
+  reg [NP*SLOTS-1:0] l1_fill_replay;
+  reg [NP*SLOTS*ANS_W-1:0] l1_fill_ans;
+  reg [NP-1:0] l1_direct;
+  reg [NP*SLOT_W-1:0] l1_direct_slot;
+  reg [NP-1:0] l1_drain;
+  reg [NP*SLOT_W-1:0] l1_drain_slot;
+  reg [NP-1:0] l1_ans_pend;
+  reg [NP-1:0] l1_notice_block;
+
+  wire [EPOCH_W-1:0] fill_epoch = fill_rec[RREC_EPOCH_LSB+:EPOCH_W];
+  wire [STATUS_W-1:0] fill_status = fill_rec[RREC_STATUS_LSB+:STATUS_W];
+  wire fill_global = fill_rec[RREC_GLOBAL_LSB];
+  wire [SIZE_W-1:0] fill_gsize = fill_rec[RREC_GSIZE_LSB+:SIZE_W];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The stage-2 root is part of the merge key only
+  wire [CTX_W-1:0] fk_ctx = l1_fk_key_q[PN_W+:CTX_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PN_W-1:0] fk_vpn = l1_fk_key_q[0+:PN_W];
+
+
+  // Page base joined with the request offset
+  function [PA_W-1:0] make_pa;
+    input [PN_W-1:0] ppn;
+    input [SIZE_W-1:0] size;
+    input [29:0] va;
+    begin
+      case (size)
+        SIZE_2M: make_pa = {ppn[PN_W-1:9], va[20:0]};
+        SIZE_1G: make_pa = {ppn[PN_W-1:18], va[29:0]};
+        default: make_pa = {ppn, va[11:0]};
+      endcase
+    end
+  endfunction
+
+  // Access check against an entry or a fill
+  function perm_ok;
+    input [ACC_W-1:0] acc;
+    input user;
+    input [PERM_W-1:0] perm;
+    input dirty;
+    begin
+      case (acc)
+        ACC_FETCH: perm_ok = perm[PERM_X];
+        ACC_LOAD:  perm_ok = perm[PERM_R];
+        ACC_STORE: perm_ok = perm[PERM_W_BIT] && dirty;
+        default:   perm_ok = 1'b0;
+      endcase
+      if (user && !perm[PERM_U]) perm_ok = 1'b0;
+    end
+  endfunction
+
+  // Answer built from a translation
+  function [ANS_W-1:0] ok_answer;
+    input [PN_W-1:0] ppn;
+    input [SIZE_W-1:0] size;
+    input [MT_W-1:0] memtype;
+    input [PERM_W-1:0] perm;
+    input [29:0] va;
+    begin
+      ok_answer = {ANS_W{1'b0}};
+      ok_answer[A_STATUS_LSB+:STATUS_W] = STATUS_OK;
+      ok_answer[A_SIZE_LSB+:SIZE_W] = size;
+      ok_answer[A_MT_LSB+:MT_W] = memtype;
+      ok_answer[A_PERM_LSB+:PERM_W] = perm;
+      ok_answer[A_ADDR_LSB+:PA_W] = make_pa(ppn, size, va);
+    end
+  endfunction
+
+  // Answer built from a fault or error record
+  function [ANS_W-1:0] fault_answer;
+    input [RREC_W-1:0] rec;
+    input [11:0] va;
+    reg [PA_W-1:0] ipa;
+    begin
+      ipa = rec[RREC_FIPA_LSB+:PA_W];
+      if ((rec[RREC_FSTAGE_LSB] == STAGE_2) && !rec[RREC_FTABLE_LSB]) ipa[11:0] = va[11:0];
+      fault_answer = {ANS_W{1'b0}};
+      fault_answer[A_STATUS_LSB+:STATUS_W] = rec[RREC_STATUS_LSB+:STATUS_W];
+      fault_answer[A_STAGE] = rec[RREC_FSTAGE_LSB];
+      fault_answer[A_LEVEL_LSB+:2] = rec[RREC_FLEVEL_LSB+:2];
+      fault_answer[A_CAUSE_LSB+:CAUSE_W] = rec[RREC_FCAUSE_LSB+:CAUSE_W];
+      fault_answer[A_TABLE] = rec[RREC_FTABLE_LSB];
+      fault_answer[A_ADDR_LSB+:PA_W] = ipa;
+    end
+  endfunction
+
+  // Entry array
+  pst_l1_array #(
+      .ENTRIES  (ENTRIES),
+      .NUM_PORTS(NP)
+  ) u_array (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s1_valid(l1_valid_s1),
+      .s1_vpn(l1_vpn_s1),
+      .s1_ctx(l1_ctx_s1),
+      .s1_hit_vec(l1_hitvec_s1),
+      .s1_err_vec(l1_errvec_s1),
+      .s2_valid(l1_valid_s2),
+      .s2_hit_vec(l1_hitvec_s2),
+      .s2_hit_any(l1_any_s2),
+      .s2_multi(l1_multi_s2),
+      .s2_data(l1_data_s2),
+      .s2_used(l1_hit_s2),
+      .inv_valid(sdn_bc_valid),
+      .inv_desc(sdn_bc_desc),
+      .fill_we(l1_fill_accept),
+      .fill_tag(l1_fill_tag),
+      .fill_data(l1_fill_data)
+  );
+
+  // Miss queue
+  pst_l1_missq #(
+      .NUM_PORTS(NP),
+      .CORE_ID  (CORE_ID)
+  ) u_missq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s1_key(l1_key_s1),
+      .s1_match(l1_mqvec_s1),
+      .busy(l1_mq_busy),
+      .free_any(l1_mq_free_any),
+      .alloc_valid(l1_alloc_s2),
+      .alloc_idx(l1_alloc_idx_s2),
+      .alloc_key(l1_key_s2),
+      .alloc_acc(l1_acc_s2),
+      .alloc_user(l1_user_s2),
+      .sel_idx(notice_mqid),
+      .sel_key(l1_sel_key),
+      .sel_acc(l1_sel_acc),
+      .sel_user(l1_sel_user),
+      .sel_wait(l1_sel_wait),
+      .done_valid(l1_fill_act),
+      .done_idx(l1_fk_idx_q),
+      .done_resend(l1_fill_drop),
+      .mreq_valid(mreq_valid),
+      .mreq_ready(mreq_ready),
+      .mreq(mreq)
+  );
+
+  always @* begin : b_key_s2
+    integer p;
+    for (p = 0; p < NP; p = p + 1) begin
+      l1_key_s2[p*KEY_W+:KEY_W] = {l1_ctx_s2[p*CTX_W+:CTX_W], l1_va_s2[p*VA_W+PAGE_SHIFT+:PN_W]};
+    end
+  end
+
+  // Fill checks
+  // A translation that the epoch rule or a descriptor arriving in the same
+  // cycle rejects is not written, and its entry sends the request again.
+  always @* begin : b_fill_check
+    integer s;
+    l1_fill_act = fill_valid && l1_fk_valid_q && (fill_mqid == l1_fk_idx_q) && l1_fk_wait_q;
+    l1_fill_ok = (fill_status == STATUS_OK);
+    l1_fill_accept = l1_fill_act && l1_fill_ok && pst_epoch_accept(
+      fill_epoch,
+      l1_epoch_q,
+      l1_last_single_q,
+      pst_inv_covers_tlb(
+        l1_last_desc_q,
+        fk_ctx[CTX_MODE_LSB+:MODE_W],
+        fk_ctx[CTX_VMID_LSB+:VMID_W],
+        fk_ctx[CTX_TAGID_LSB+:TAGID_W],
+        fill_global,
+        fk_vpn,
+        fill_gsize)
+    ) && !(sdn_bc_valid && pst_inv_covers_tlb(
+      sdn_bc_desc,
+      fk_ctx[CTX_MODE_LSB+:MODE_W],
+      fk_ctx[CTX_VMID_LSB+:VMID_W],
+      fk_ctx[CTX_TAGID_LSB+:TAGID_W],
+      fill_global,
+      fk_vpn,
+      fill_gsize
+    ));
+    l1_fill_drop = l1_fill_act && l1_fill_ok && !l1_fill_accept;
+    l1_fill_frees = l1_fill_act && !l1_fill_drop;
+
+    l1_fill_tag = {TAG_W{1'b0}};
+    l1_fill_tag[T_MODE_LSB+:MODE_W] = fk_ctx[CTX_MODE_LSB+:MODE_W];
+    l1_fill_tag[T_VMID_LSB+:VMID_W] = fk_ctx[CTX_VMID_LSB+:VMID_W];
+    l1_fill_tag[T_TAGID_LSB+:TAGID_W] = fk_ctx[CTX_TAGID_LSB+:TAGID_W];
+    l1_fill_tag[T_ROOT_LSB+:PN_W] = fk_ctx[CTX_S1ROOT_LSB+:PN_W];
+    l1_fill_tag[T_GLOBAL] = fill_global;
+    l1_fill_tag[T_VPN_LSB+:PN_W] = fk_vpn;
+    l1_fill_data = {DATA_W{1'b0}};
+    l1_fill_data[D_PPN_LSB+:PN_W] = fill_rec[RREC_PPN_LSB+:PN_W];
+    l1_fill_data[D_SIZE_LSB+:SIZE_W] = fill_rec[RREC_SIZE_LSB+:SIZE_W];
+    l1_fill_data[D_GSIZE_LSB+:SIZE_W] = fill_gsize;
+    l1_fill_data[D_PERM_LSB+:PERM_W] = fill_rec[RREC_PERM_LSB+:PERM_W];
+    l1_fill_data[D_MT_LSB+:MT_W] = fill_rec[RREC_MT_LSB+:MT_W];
+    l1_fill_data[D_DIRTY] = fill_rec[RREC_DIRTY_LSB];
+
+    l1_fill_answer = {NP * SLOTS{1'b0}};
+    l1_fill_replay = {NP * SLOTS{1'b0}};
+    l1_fill_ans = {NP * SLOTS * ANS_W{1'b0}};
+    for (s = 0; s < NP * SLOTS; s = s + 1) begin
+      if (l1_fill_frees && (l1_sl_state_q[s] == SL_WAIT) && (l1_sl_mq_q[s] == l1_fk_idx_q)) begin
+        if (l1_fill_ok) begin
+          l1_fill_ans[s*ANS_W+:ANS_W] = ok_answer(
+            fill_rec[RREC_PPN_LSB+:PN_W],
+            fill_rec[RREC_SIZE_LSB+:SIZE_W],
+            fill_rec[RREC_MT_LSB+:MT_W],
+            fill_rec[RREC_PERM_LSB+:PERM_W],
+            l1_sl_va_q[s][29:0]
+          );
+          if (perm_ok(
+                  l1_sl_acc_q[s],
+                  l1_sl_user_q[s],
+                  fill_rec[RREC_PERM_LSB+:PERM_W],
+                  fill_rec[RREC_DIRTY_LSB]
+              ))
+            l1_fill_answer[s] = 1'b1;
+          else l1_fill_replay[s] = 1'b1;
+        end else begin
+          l1_fill_ans[s*ANS_W+:ANS_W] = fault_answer(fill_rec, l1_sl_va_q[s][11:0]);
+          if ((l1_sl_acc_q[s] == l1_fk_acc_q) && (l1_sl_user_q[s] == l1_fk_user_q))
+            l1_fill_answer[s] = 1'b1;
+          else l1_fill_replay[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Stage 1, the acceptance cycle
+  // A parked request replays through stage 1 in a cycle where its port
+  // takes no new request, with the context it was accepted with.
+  always @* begin : b_ready
+    integer p;
+    integer q;
+    integer s;
+    integer k;
+    integer free_count;
+    l1_ans_pend = {NP{1'b0}};
+    l1_notice_block = {NP{1'b0}};
+    l1_rp_sel = {NP{1'b0}};
+    l1_rp_slot = {NP * SLOT_W{1'b0}};
+    l1_cap_ok = {NP{1'b0}};
+    l1_block = {NP{1'b0}};
+    l1_ready = {NP{1'b0}};
+    for (p = 0; p < NP; p = p + 1) begin
+      free_count = 0;
+      for (s = SLOTS - 1; s >= 0; s = s - 1) begin
+        if (l1_sl_state_q[p*SLOTS+s] == SL_ANSWER) l1_ans_pend[p] = 1'b1;
+        if (notice_valid && (l1_sl_state_q[p*SLOTS+s] == SL_WAIT) &&
+            (l1_sl_mq_q[p*SLOTS+s] == notice_mqid))
+          l1_notice_block[p] = 1'b1;
+        if (l1_sl_state_q[p*SLOTS+s] == SL_REPLAY) begin
+          l1_rp_sel[p] = 1'b1;
+          l1_rp_slot[p*SLOT_W+:SLOT_W] = s[SLOT_W-1:0];
+        end
+        if (l1_sl_state_q[p*SLOTS+s] == SL_FREE) free_count = free_count + 1;
+      end
+      for (k = 0; k < MQ_N; k = k + 1) begin
+        if (notice_valid && l1_valid_s2[p] && l1_mqvec_s2[p*MQ_N+k] &&
+            (k[MQ_ID_W-1:0] == notice_mqid))
+          l1_notice_block[p] = 1'b1;
+      end
+      for (q = 0; q < NP; q = q + 1) begin
+        if (notice_valid && l1_valid_s2[p] && l1_prev_s2[p*NP+q] && l1_fwd_valid_q[q] &&
+            (l1_fwd_idx_q[q*MQ_ID_W+:MQ_ID_W] == notice_mqid))
+          l1_notice_block[p] = 1'b1;
+      end
+      l1_block[p]  = !rst_n || l1_ans_pend[p] || l1_notice_block[p];
+      l1_cap_ok[p] = (free_count >= ((l1_valid_s2[p] && !l1_replay_s2[p]) ? 2 : 1));
+      l1_rp_sel[p] = l1_rp_sel[p] && rst_n && !l1_ans_pend[p] && l1_mq_free_any;
+      l1_ready[p]  = !l1_block[p] && !l1_rp_sel[p] && l1_cap_ok[p];
+    end
+  end
+
+  assign lk_req_ready = l1_ready;
+
+  always @* begin : b_stage1
+    integer p;
+    integer q;
+    // Slot indices use the low bits only
+    /* verilator lint_off UNUSEDSIGNAL */
+    integer k;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (p = 0; p < NP; p = p + 1) begin
+      k = p * SLOTS + {{(32 - SLOT_W) {1'b0}}, l1_rp_slot[p*SLOT_W+:SLOT_W]};
+      if (l1_rp_sel[p]) begin
+        l1_valid_s1[p] = 1'b1;
+        l1_id_s1[p*LK_ID_W+:LK_ID_W] = l1_sl_id_q[k];
+        l1_va_s1[p*VA_W+:VA_W] = l1_sl_va_q[k];
+        l1_acc_s1[p*ACC_W+:ACC_W] = l1_sl_acc_q[k];
+        l1_user_s1[p] = l1_sl_user_q[k];
+        l1_ctx_s1[p*CTX_W+:CTX_W] = l1_sl_ctx_q[k];
+      end else begin
+        l1_valid_s1[p] = lk_req_valid[p] && l1_ready[p];
+        l1_id_s1[p*LK_ID_W+:LK_ID_W] = lk_req_id[p*LK_ID_W+:LK_ID_W];
+        l1_va_s1[p*VA_W+:VA_W] = lk_req_va[p*VA_W+:VA_W];
+        l1_acc_s1[p*ACC_W+:ACC_W] = (IS_ITLB != 0) ? ACC_FETCH : lk_req_acc[p*ACC_W+:ACC_W];
+        l1_user_s1[p] = lk_req_user[p];
+        l1_ctx_s1[p*CTX_W+:CTX_W] = csr_ctx;
+      end
+      l1_vpn_s1[p*PN_W+:PN_W]   = l1_va_s1[p*VA_W+PAGE_SHIFT+:PN_W];
+      l1_key_s1[p*KEY_W+:KEY_W] = {l1_ctx_s1[p*CTX_W+:CTX_W], l1_vpn_s1[p*PN_W+:PN_W]};
+    end
+    l1_peer_s1 = {NP * NP{1'b0}};
+    l1_prev_s1 = {NP * NP{1'b0}};
+    for (p = 0; p < NP; p = p + 1) begin
+      for (q = 0; q < NP; q = q + 1) begin
+        if (q < p) l1_peer_s1[p*NP+q] = (l1_key_s1[p*KEY_W+:KEY_W] == l1_key_s1[q*KEY_W+:KEY_W]);
+        l1_prev_s1[p*NP+q] = l1_valid_s2[q] &&
+            (l1_key_s1[p*KEY_W+:KEY_W] == l1_key_s2[q*KEY_W+:KEY_W]);
+      end
+    end
+  end
+
+  // Stage 2, hit select, access check and miss routing
+  // A miss whose entry was freed since stage 1, or is freed by a fill now,
+  // replays instead of joining, because that fill may just have been written.
+  always @* begin : b_stage2
+    integer p;
+    integer q;
+    integer s;
+    integer k;
+    s = 0;
+    l1_hit_s2 = {NP{1'b0}};
+    l1_alloc_s2 = {NP{1'b0}};
+    l1_alloc_idx_s2 = {NP * MQ_ID_W{1'b0}};
+    l1_to_replay_s2 = {NP{1'b0}};
+    l1_to_wait_s2 = {NP{1'b0}};
+    l1_wait_idx_s2 = {NP * MQ_ID_W{1'b0}};
+    l1_new_slot_s2 = {NP * SLOT_W{1'b0}};
+    l1_hit_ans_s2 = {NP * ANS_W{1'b0}};
+    l1_mq_taken = l1_mq_busy;
+    l1_tgt_found = 1'b0;
+    l1_tgt_new = 1'b0;
+    l1_tgt = {MQ_ID_W{1'b0}};
+    for (p = 0; p < NP; p = p + 1) begin
+      l1_hit_s2[p] = l1_any_s2[p] && perm_ok(
+        l1_acc_s2[p*ACC_W+:ACC_W],
+        l1_user_s2[p],
+        l1_data_s2[p*DATA_W+D_PERM_LSB+:PERM_W],
+        l1_data_s2[p*DATA_W+D_DIRTY]
+      );
+      l1_hit_ans_s2[p*ANS_W+:ANS_W] = ok_answer(
+        l1_data_s2[p*DATA_W+D_PPN_LSB+:PN_W],
+        l1_data_s2[p*DATA_W+D_SIZE_LSB+:SIZE_W],
+        l1_data_s2[p*DATA_W+D_MT_LSB+:MT_W],
+        l1_data_s2[p*DATA_W+D_PERM_LSB+:PERM_W],
+        l1_va_s2[p*VA_W+:30]
+      );
+
+      // Find the entry this miss merges into
+      l1_tgt_found = 1'b0;
+      l1_tgt_new = 1'b0;
+      l1_tgt = {MQ_ID_W{1'b0}};
+      for (k = 0; k < MQ_N; k = k + 1) begin
+        if (l1_mqvec_s2[p*MQ_N+k]) begin
+          l1_tgt_found = 1'b1;
+          l1_tgt = k[MQ_ID_W-1:0];
+        end
+      end
+      for (q = 0; q < NP; q = q + 1) begin
+        if (l1_prev_s2[p*NP+q] && l1_fwd_valid_q[q]) begin
+          l1_tgt_found = 1'b1;
+          l1_tgt = l1_fwd_idx_q[q*MQ_ID_W+:MQ_ID_W];
+        end
+        if ((q < p) && l1_peer_s2[p*NP+q] && l1_alloc_s2[q]) begin
+          l1_tgt_found = 1'b1;
+          l1_tgt_new = 1'b1;
+          l1_tgt = l1_alloc_idx_s2[q*MQ_ID_W+:MQ_ID_W];
+        end
+      end
+
+      if (l1_valid_s2[p] && !l1_hit_s2[p]) begin
+        if (l1_tgt_found) begin
+          l1_wait_idx_s2[p*MQ_ID_W+:MQ_ID_W] = l1_tgt;
+          if (l1_tgt_new) l1_to_wait_s2[p] = 1'b1;
+          else if (!l1_mq_busy[l1_tgt]) l1_to_replay_s2[p] = 1'b1;
+          else if (l1_fill_frees && (l1_tgt == l1_fk_idx_q)) l1_to_replay_s2[p] = 1'b1;
+          else l1_to_wait_s2[p] = 1'b1;
+        end else begin
+          for (k = MQ_N - 1; k >= 0; k = k - 1) begin
+            if (!l1_mq_taken[k]) begin
+              l1_alloc_s2[p] = 1'b1;
+              l1_alloc_idx_s2[p*MQ_ID_W+:MQ_ID_W] = k[MQ_ID_W-1:0];
+            end
+          end
+          if (l1_alloc_s2[p]) begin
+            l1_mq_taken[l1_alloc_idx_s2[p*MQ_ID_W+:MQ_ID_W]] = 1'b1;
+            l1_to_wait_s2[p] = 1'b1;
+            l1_wait_idx_s2[p*MQ_ID_W+:MQ_ID_W] = l1_alloc_idx_s2[p*MQ_ID_W+:MQ_ID_W];
+          end else l1_to_replay_s2[p] = 1'b1;
+        end
+      end
+
+      // Take a slot for a new miss
+      if (l1_replay_s2[p]) l1_new_slot_s2[p*SLOT_W+:SLOT_W] = l1_slot_s2[p*SLOT_W+:SLOT_W];
+      else begin
+        for (s = SLOTS - 1; s >= 0; s = s - 1) begin
+          if (l1_sl_state_q[p*SLOTS+s] == SL_FREE) l1_new_slot_s2[p*SLOT_W+:SLOT_W] = s[SLOT_W-1:0];
+        end
+      end
+    end
+  end
+
+  // Pick the response source of each port
+  // Hits go first. The notice keeps the slot after a fill free, so the first
+  // answer of a fill goes out directly and later ones drain from the slots.
+  always @* begin : b_rsp_source
+    integer p;
+    integer s;
+    l1_direct = {NP{1'b0}};
+    l1_direct_slot = {NP * SLOT_W{1'b0}};
+    l1_drain = {NP{1'b0}};
+    l1_drain_slot = {NP * SLOT_W{1'b0}};
+    for (p = 0; p < NP; p = p + 1) begin
+      for (s = SLOTS - 1; s >= 0; s = s - 1) begin
+        if (l1_fill_answer[p*SLOTS+s]) begin
+          l1_direct[p] = !l1_hit_s2[p];
+          l1_direct_slot[p*SLOT_W+:SLOT_W] = s[SLOT_W-1:0];
+        end
+        if (l1_sl_state_q[p*SLOTS+s] == SL_ANSWER) begin
+          l1_drain[p] = !l1_hit_s2[p];
+          l1_drain_slot[p*SLOT_W+:SLOT_W] = s[SLOT_W-1:0];
+        end
+      end
+      if (l1_direct[p]) l1_drain[p] = 1'b0;
+    end
+  end
+
+  // Update the pending slots
+  always @(posedge clk or negedge rst_n) begin : b_slot_state
+    integer p;
+    integer s;
+    // Slot indices use the low bits only
+    /* verilator lint_off UNUSEDSIGNAL */
+    integer k;
+    /* verilator lint_on UNUSEDSIGNAL */
+    if (!rst_n) begin
+      for (s = 0; s < NP * SLOTS; s = s + 1) l1_sl_state_q[s] <= SL_FREE;
+    end else begin
+      for (p = 0; p < NP; p = p + 1) begin
+        for (s = 0; s < SLOTS; s = s + 1) begin
+          k = p * SLOTS + s;
+          if (l1_fill_answer[k]) begin
+            if (l1_direct[p] && (l1_direct_slot[p*SLOT_W+:SLOT_W] == s[SLOT_W-1:0]))
+              l1_sl_state_q[k] <= SL_FREE;
+            else l1_sl_state_q[k] <= SL_ANSWER;
+          end
+          if (l1_fill_replay[k]) l1_sl_state_q[k] <= SL_REPLAY;
+          if (l1_drain[p] && (l1_drain_slot[p*SLOT_W+:SLOT_W] == s[SLOT_W-1:0]))
+            l1_sl_state_q[k] <= SL_FREE;
+          if (l1_rp_sel[p] && (l1_rp_slot[p*SLOT_W+:SLOT_W] == s[SLOT_W-1:0]))
+            l1_sl_state_q[k] <= SL_FLY;
+        end
+        k = p * SLOTS + {{(32 - SLOT_W) {1'b0}}, l1_new_slot_s2[p*SLOT_W+:SLOT_W]};
+        if (l1_to_wait_s2[p]) l1_sl_state_q[k] <= SL_WAIT;
+        else if (l1_to_replay_s2[p]) l1_sl_state_q[k] <= SL_REPLAY;
+        else if (l1_valid_s2[p] && l1_replay_s2[p]) l1_sl_state_q[k] <= SL_FREE;
+      end
+    end
+  end
+
+  // Capture slot payloads
+  always @(posedge clk) begin : b_slot_data
+    integer p;
+    integer s;
+    // Slot indices use the low bits only
+    /* verilator lint_off UNUSEDSIGNAL */
+    integer k;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (p = 0; p < NP; p = p + 1) begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        k = p * SLOTS + s;
+        if (l1_fill_answer[k]) l1_sl_ans_q[k] <= l1_fill_ans[k*ANS_W+:ANS_W];
+      end
+      k = p * SLOTS + {{(32 - SLOT_W) {1'b0}}, l1_new_slot_s2[p*SLOT_W+:SLOT_W]};
+      if (l1_to_wait_s2[p] || l1_to_replay_s2[p]) begin
+        l1_sl_mq_q[k]   <= l1_wait_idx_s2[p*MQ_ID_W+:MQ_ID_W];
+        l1_sl_id_q[k]   <= l1_id_s2[p*LK_ID_W+:LK_ID_W];
+        l1_sl_va_q[k]   <= l1_va_s2[p*VA_W+:VA_W];
+        l1_sl_acc_q[k]  <= l1_acc_s2[p*ACC_W+:ACC_W];
+        l1_sl_user_q[k] <= l1_user_s2[p];
+        l1_sl_ctx_q[k]  <= l1_ctx_s2[p*CTX_W+:CTX_W];
+      end
+    end
+  end
+
+  // Advance stage 1 into stage 2
+  always @(posedge clk or negedge rst_n) begin : b_s2_ctrl
+    if (!rst_n) begin
+      l1_valid_s2 <= {NP{1'b0}};
+      l1_replay_s2 <= {NP{1'b0}};
+      l1_fwd_valid_q <= {NP{1'b0}};
+    end else begin
+      l1_valid_s2 <= l1_valid_s1;
+      l1_replay_s2 <= l1_rp_sel;
+      l1_fwd_valid_q <= l1_to_wait_s2;
+    end
+  end
+
+  always @(posedge clk) begin : b_s2_data
+    l1_slot_s2 <= l1_rp_slot;
+    l1_id_s2 <= l1_id_s1;
+    l1_va_s2 <= l1_va_s1;
+    l1_acc_s2 <= l1_acc_s1;
+    l1_user_s2 <= l1_user_s1;
+    l1_ctx_s2 <= l1_ctx_s1;
+    l1_hitvec_s2 <= l1_hitvec_s1;
+    l1_mqvec_s2 <= l1_mqvec_s1;
+    l1_peer_s2 <= l1_peer_s1;
+    l1_prev_s2 <= l1_prev_s1;
+    l1_fwd_idx_q <= l1_wait_idx_s2;
+  end
+
+  // Register the responses
+  always @(posedge clk or negedge rst_n) begin : b_rsp_ctrl
+    if (!rst_n) l1_rsp_valid_q <= {NP{1'b0}};
+    else l1_rsp_valid_q <= l1_hit_s2 | l1_direct | l1_drain;
+  end
+
+  always @(posedge clk) begin : b_rsp_data
+    integer p;
+    // Slot indices use the low bits only
+    /* verilator lint_off UNUSEDSIGNAL */
+    integer k;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (p = 0; p < NP; p = p + 1) begin
+      if (l1_hit_s2[p]) begin
+        l1_rsp_id_q[p*LK_ID_W+:LK_ID_W] <= l1_id_s2[p*LK_ID_W+:LK_ID_W];
+        l1_rsp_va_q[p*VA_W+:VA_W] <= l1_va_s2[p*VA_W+:VA_W];
+        l1_rsp_ans_q[p*ANS_W+:ANS_W] <= l1_hit_ans_s2[p*ANS_W+:ANS_W];
+      end else if (l1_direct[p]) begin
+        k = p * SLOTS + {{(32 - SLOT_W) {1'b0}}, l1_direct_slot[p*SLOT_W+:SLOT_W]};
+        l1_rsp_id_q[p*LK_ID_W+:LK_ID_W] <= l1_sl_id_q[k];
+        l1_rsp_va_q[p*VA_W+:VA_W] <= l1_sl_va_q[k];
+        l1_rsp_ans_q[p*ANS_W+:ANS_W] <= l1_fill_ans[k*ANS_W+:ANS_W];
+      end else if (l1_drain[p]) begin
+        k = p * SLOTS + {{(32 - SLOT_W) {1'b0}}, l1_drain_slot[p*SLOT_W+:SLOT_W]};
+        l1_rsp_id_q[p*LK_ID_W+:LK_ID_W] <= l1_sl_id_q[k];
+        l1_rsp_va_q[p*VA_W+:VA_W] <= l1_sl_va_q[k];
+        l1_rsp_ans_q[p*ANS_W+:ANS_W] <= l1_sl_ans_q[k];
+      end
+    end
+  end
+
+  // Drive the response ports
+  genvar gp;
+  generate
+    for (gp = 0; gp < NP; gp = gp + 1) begin : g_rsp
+      wire [ANS_W-1:0] ans = l1_rsp_ans_q[gp*ANS_W+:ANS_W];
+      wire is_ok = (ans[A_STATUS_LSB+:STATUS_W] == STATUS_OK);
+      assign lk_rsp_valid[gp] = l1_rsp_valid_q[gp];
+      assign lk_rsp_id[gp*LK_ID_W+:LK_ID_W] = l1_rsp_id_q[gp*LK_ID_W+:LK_ID_W];
+      assign lk_rsp_status[gp*STATUS_W+:STATUS_W] = ans[A_STATUS_LSB+:STATUS_W];
+      assign lk_rsp_pa[gp*PA_W+:PA_W] = is_ok ? ans[A_ADDR_LSB+:PA_W] : {PA_W{1'b0}};
+      assign lk_rsp_size[gp*SIZE_W+:SIZE_W] = ans[A_SIZE_LSB+:SIZE_W];
+      assign lk_rsp_memtype[gp*MT_W+:MT_W] = ans[A_MT_LSB+:MT_W];
+      assign lk_rsp_perm[gp*PERM_W+:PERM_W] = ans[A_PERM_LSB+:PERM_W];
+      assign lk_rsp_fault_stage[gp] = ans[A_STAGE];
+      assign lk_rsp_fault_level[gp*2+:2] = ans[A_LEVEL_LSB+:2];
+      assign lk_rsp_fault_cause[gp*CAUSE_W+:CAUSE_W] = ans[A_CAUSE_LSB+:CAUSE_W];
+      assign lk_rsp_fault_table[gp] = ans[A_TABLE];
+      assign lk_rsp_fault_gva[gp*VA_W+:VA_W] = is_ok ? {VA_W{1'b0}} : l1_rsp_va_q[gp*VA_W+:VA_W];
+      assign lk_rsp_fault_ipa[gp*PA_W+:PA_W] = is_ok ? {PA_W{1'b0}} : ans[A_ADDR_LSB+:PA_W];
+    end
+  endgenerate
+
+  // Capture the fill key at the notice
+  always @(posedge clk or negedge rst_n) begin : b_fk_ctrl
+    if (!rst_n) begin
+      l1_fk_valid_q <= 1'b0;
+      l1_fk_wait_q  <= 1'b0;
+    end else begin
+      l1_fk_valid_q <= notice_valid;
+      l1_fk_wait_q  <= l1_sel_wait;
+    end
+  end
+
+  always @(posedge clk) begin : b_fk_data
+    l1_fk_idx_q  <= notice_mqid;
+    l1_fk_key_q  <= l1_sel_key;
+    l1_fk_acc_q  <= l1_sel_acc;
+    l1_fk_user_q <= l1_sel_user;
+  end
+
+  // Track the shootdown epoch and the last batch
+  always @(posedge clk or negedge rst_n) begin : b_sdn
+    if (!rst_n) begin
+      l1_epoch_q <= {EPOCH_W{1'b0}};
+      l1_last_single_q <= 1'b0;
+      l1_last_desc_q <= {INVD_W{1'b0}};
+      l1_ack_q <= 1'b0;
+    end else begin
+      if (sdn_bc_valid && sdn_bc_first) begin
+        l1_epoch_q <= sdn_bc_epoch;
+        l1_last_single_q <= sdn_bc_single;
+        l1_last_desc_q <= sdn_bc_desc;
+      end
+      l1_ack_q <= sdn_bc_valid && sdn_bc_last;
+    end
+  end
+
+  // The clear of the last descriptor is in the array by the next cycle, and
+  // stage 2 drops any hit on an entry cleared since its read, so the
+  // acknowledgment follows bc_last by one cycle.
+  assign inv_ack  = l1_ack_q;
+
+  // Fills are written into the array in the cycle they arrive, so no fill
+  // older than the current epoch is ever held here.
+  assign old_fill = 1'b0;
+
+  // Pick the lowest pending event source
+  always @* begin : b_ras_pick
+    integer p;
+    l1_ras_pick = {(NP + 1) {1'b0}};
+    l1_ras_addr = {VA_W{1'b0}};
+    for (p = NP; p >= 0; p = p - 1) begin
+      if (l1_ras_pend_q[p]) begin
+        l1_ras_pick = {(NP + 1) {1'b0}};
+        l1_ras_pick[p] = 1'b1;
+        l1_ras_addr = l1_ras_addr_q[p*VA_W+:VA_W];
+      end
+    end
+  end
+
+  // Queue error events
+  always @(posedge clk or negedge rst_n) begin : b_ras_pend
+    if (!rst_n) l1_ras_pend_q <= {(NP + 1) {1'b0}};
+    else begin
+      l1_ras_pend_q <= (l1_ras_pend_q & ~l1_ras_pick) |
+          {l1_multi_s2, (|l1_valid_s1) && (|l1_errvec_s1)};
+    end
+  end
+
+  always @(posedge clk) begin : b_ras_addr
+    integer p;
+    if ((|l1_valid_s1) && (|l1_errvec_s1)) begin
+      for (p = NP - 1; p >= 0; p = p - 1) begin
+        if (l1_valid_s1[p]) l1_ras_addr_q[0+:VA_W] <= l1_va_s1[p*VA_W+:VA_W];
+      end
+    end
+    for (p = 0; p < NP; p = p + 1) begin
+      if (l1_multi_s2[p]) l1_ras_addr_q[(p+1)*VA_W+:VA_W] <= l1_va_s2[p*VA_W+:VA_W];
+    end
+  end
+
+  assign ras_valid = |l1_ras_pend_q;
+  assign ras_event[RASE_CLASS_LSB+:RAS_CLASS_W] = RAS_L1_PARITY;
+  assign ras_event[RASE_CORE_LSB+:CORE_W] = CORE_ID[CORE_W-1:0];
+  assign ras_event[RASE_ADDR_LSB+:PA_W] = l1_ras_addr;
+
+endmodule
