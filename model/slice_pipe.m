@@ -1,0 +1,703 @@
+-- L2 slice pipeline, cycle by cycle
+
+const
+  NUM_SETS: 2;
+  NUM_CTX: 2;
+  NUM_FILTERS: 1;
+  NUM_MSHRS: 1;
+  CHECK_PROGRESS: 1;
+
+  -- Reserved S0 slot period, 0 lets any cycle be a reserved one
+  RESERVE_PERIOD: 0;
+
+  -- Sweep bound in cycles from filter install to retirement, 0 to skip
+  SWEEP_BOUND: 0;
+
+  -- Switches that run.sh sets per configuration
+  VALID_READ_S1: 0;
+  BULK_NO_SLOT: 0;
+  SWEEP_COUNTS_IN_FLIGHT: 0;
+  FILL_CHECK_AT_ARRIVAL: 0;
+  RESERVED_SLOT_LOST: 0;
+
+  -- Arbitration of the RTL: the reserved slot beats probes, which wait in a
+  -- queue, fills wait in a broadcast cycle, and a lookup takes its hit epoch in S0
+  ARB_RTL: 0;
+
+type
+  set_t: 0..NUM_SETS-1;
+  ctx_t: 0..NUM_CTX-1;
+  filter_t: 0..NUM_FILTERS-1;
+  mshr_t: 0..NUM_MSHRS-1;
+  -- Epochs are kept as ages relative to the slice's current epoch
+  age_epoch_t: 0..2;
+  slot_t: 0..RESERVE_PERIOD;
+  remain_t: 0..NUM_SETS;
+  age_t: 0..SWEEP_BOUND+1;
+  batch_left_t: 0..1;
+
+  op_kind_t: enum { OP_LOOKUP, OP_FILL, OP_PROBE, OP_SWEEP };
+
+  -- Ghost: cov is the age of the first descriptor that covered the data
+  -- after it was accepted into the slice, undefined while none has
+  op_t: record
+    valid: boolean;
+    kind: op_kind_t;
+    set: set_t;
+    ctx: ctx_t;
+    mshr: mshr_t;
+    mask: array [filter_t] of boolean;
+    rd_valid: boolean;
+    rd_ctx: ctx_t;
+    rd_cov: age_epoch_t;
+    cov: age_epoch_t;
+    hit: boolean;
+    ep: age_epoch_t;
+  end;
+
+  entry_t: record
+    ctx: ctx_t;
+    cov: age_epoch_t;
+  end;
+
+  filter_rec_t: record
+    active: boolean;
+    ctx: ctx_t;
+    remain: remain_t;
+    age: age_t;
+  end;
+
+  mshr_rec_t: record
+    valid: boolean;
+    set: set_t;
+    ctx: ctx_t;
+  end;
+
+  lookup_in_t: record
+    valid: boolean;
+    set: set_t;
+    ctx: ctx_t;
+  end;
+
+  fill_in_t: record
+    valid: boolean;
+    mshr: mshr_t;
+    lag: age_epoch_t;
+    checked: boolean;
+    cov: age_epoch_t;
+  end;
+
+  -- Descriptor input: 0 none, 1..NUM_SETS*NUM_CTX by-VA, then one bulk per context
+  inv_in_t: 0..NUM_SETS*NUM_CTX+NUM_CTX;
+
+var
+  -- Array: valid flops beside an SRAM word per set
+  vld: array [set_t] of boolean;
+  sram: array [set_t] of entry_t;
+
+  s1: op_t;
+  s2: op_t;
+  s3: op_t;
+
+  lookup_q: lookup_in_t;
+  fill_q: fill_in_t;
+  mshr: array [mshr_t] of mshr_rec_t;
+  filters: array [filter_t] of filter_rec_t;
+  sweep_ptr: set_t;
+  slot: slot_t;
+  owed: boolean;
+  probe_q: array [0..1] of inv_in_t;
+  probe_count: 0..2;
+
+  -- Epochs and the last batch
+  hit_lag: 0..1;
+  batch_left: batch_left_t;
+  last_single: boolean;
+  last_kind_bulk: boolean;
+  last_set: set_t;
+  last_ctx: ctx_t;
+  batch_started: boolean;
+
+function older(age: age_epoch_t): age_epoch_t;
+begin
+  if age = 2 then
+    return 2;
+  end;
+  return age + 1;
+end;
+
+function is_bulk(code: inv_in_t): boolean;
+begin
+  return code > NUM_SETS * NUM_CTX;
+end;
+
+function desc_set(code: inv_in_t): set_t;
+begin
+  return (code - 1) % NUM_SETS;
+end;
+
+function desc_ctx(code: inv_in_t): ctx_t;
+begin
+  if is_bulk(code) then
+    return code - NUM_SETS * NUM_CTX - 1;
+  end;
+  return (code - 1) / NUM_SETS;
+end;
+
+function desc_covers(code: inv_in_t; set: set_t; ctx: ctx_t): boolean;
+begin
+  if code = 0 then
+    return false;
+  end;
+  if is_bulk(code) then
+    return desc_ctx(code) = ctx;
+  end;
+  return desc_set(code) = set & desc_ctx(code) = ctx;
+end;
+
+function last_covers(set: set_t; ctx: ctx_t): boolean;
+begin
+  if last_kind_bulk then
+    return last_ctx = ctx;
+  end;
+  return last_set = set & last_ctx = ctx;
+end;
+
+-- pst_epoch_accept for a fill of the given key
+function fill_accept(lag: age_epoch_t; set: set_t; ctx: ctx_t): boolean;
+begin
+  if lag = 0 then
+    return true;
+  end;
+  if lag = 1 then
+    return last_single & !last_covers(set, ctx);
+  end;
+  return false;
+end;
+
+function filtered(set: set_t; ctx: ctx_t): boolean;
+begin
+  for f: filter_t do
+    if filters[f].active & filters[f].ctx = ctx then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+function any_filter(): boolean;
+begin
+  return exists f: filter_t do filters[f].active endexists;
+end;
+
+function free_mshrs(): 0..NUM_MSHRS;
+var n: 0..NUM_MSHRS;
+begin
+  n := 0;
+  for m: mshr_t do
+    if !mshr[m].valid then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+function lookups_in_flight(): 0..3;
+var n: 0..3;
+begin
+  n := 0;
+  if s1.valid then if s1.kind = OP_LOOKUP then n := n + 1; end; end;
+  if s2.valid then if s2.kind = OP_LOOKUP then n := n + 1; end; end;
+  if s3.valid then if s3.kind = OP_LOOKUP then n := n + 1; end; end;
+  return n;
+end;
+
+function fill_old(): boolean;
+begin
+  return fill_q.valid & fill_q.lag != 0;
+end;
+
+procedure copy_epoch(var dst: age_epoch_t; src: age_epoch_t);
+begin
+  if isundefined(src) then
+    undefine dst;
+  else
+    dst := src;
+  end;
+end;
+
+-- The data of an invalid entry is never used, so drop it from the state
+procedure clear_valid(s: set_t);
+begin
+  vld[s] := false;
+  undefine sram[s];
+end;
+
+procedure clear_op(var op: op_t);
+begin
+  undefine op;
+  op.valid := false;
+end;
+
+procedure mark_cov(var cov: age_epoch_t);
+begin
+  if isundefined(cov) then
+    cov := 0;
+  end;
+end;
+
+procedure age_cov(var cov: age_epoch_t);
+begin
+  if !isundefined(cov) then
+    cov := older(cov);
+  end;
+end;
+
+procedure age_op(var op: op_t);
+begin
+  if op.valid then
+    age_cov(op.cov);
+    age_cov(op.rd_cov);
+    age_cov(op.ep);
+  end;
+end;
+
+procedure mark_op(var op: op_t; code: inv_in_t);
+begin
+  if op.valid then
+    if op.kind = OP_FILL then
+      if desc_covers(code, op.set, op.ctx) then
+        mark_cov(op.cov);
+      end;
+    elsif op.kind = OP_LOOKUP & !isundefined(op.rd_ctx) then
+      if desc_covers(code, op.set, op.rd_ctx) then
+        mark_cov(op.rd_cov);
+      end;
+    end;
+  end;
+end;
+
+-- One clock edge with the inputs of this cycle
+ruleset inv_in: inv_in_t; two: boolean; any_slot: boolean do
+  rule "clock"
+    (inv_in = 0 | batch_left = 1 | (!batch_started & hit_lag = 0 & !fill_old()))
+    & (batch_left = 0 | inv_in != 0)
+    & (inv_in != 0 | !two)
+    & (batch_left = 0 | !two)
+    & (RESERVE_PERIOD = 0 | !any_slot)
+  ==>
+  var n1: op_t;
+      n2: op_t;
+      n3: op_t;
+      grant_probe: boolean;
+      grant_fill: boolean;
+      grant_lookup: boolean;
+      grant_sweep: boolean;
+      reserved: boolean;
+      probe_code: inv_in_t;
+      installed: boolean;
+      free: boolean;
+      m: mshr_t;
+      done: boolean;
+  begin
+    clear_op(n1);
+    clear_op(n2);
+    clear_op(n3);
+    installed := false;
+
+    -- S3 response or MSHR
+    if s3.valid then
+      if s3.kind = OP_LOOKUP then
+        if !s3.hit then
+          done := false;
+          -- Merge only into an MSHR that is not retiring in this cycle
+          for i: mshr_t do
+            if !done & mshr[i].valid & mshr[i].set = s3.set & mshr[i].ctx = s3.ctx
+               & !(s1.valid & s1.kind = OP_FILL & s1.mshr = i) then
+              done := true;
+            end;
+          end;
+          for i: mshr_t do
+            if !done & !mshr[i].valid then
+              mshr[i].valid := true;
+              mshr[i].set := s3.set;
+              mshr[i].ctx := s3.ctx;
+              done := true;
+            end;
+          end;
+          assert done "miss finds no MSHR";
+        end;
+      end;
+    end;
+
+    -- S2 compare, filter check, clears
+    if s2.valid then
+      n3 := s2;
+      if s2.kind = OP_LOOKUP then
+        if VALID_READ_S1 = 1 then
+          n3.hit := s2.rd_valid & !isundefined(s2.rd_ctx) & s2.rd_ctx = s2.ctx & !filtered(s2.set, s2.ctx);
+        else
+          n3.hit := vld[s2.set] & !isundefined(s2.rd_ctx) & s2.rd_ctx = s2.ctx & !filtered(s2.set, s2.ctx);
+        end;
+        if n3.hit then
+          if ARB_RTL = 0 then
+            assert isundefined(s2.rd_cov) | s2.rd_cov < hit_lag
+              "hit returned with an epoch whose descriptor covered it";
+          else
+            assert isundefined(s2.rd_cov) | s2.rd_cov < s2.ep
+              "hit returned with an epoch whose descriptor covered it";
+          end;
+        end;
+        undefine n3.rd_cov;
+        undefine n3.rd_ctx;
+        undefine n3.rd_valid;
+      elsif s2.kind = OP_PROBE then
+        if !isundefined(s2.rd_ctx) then
+          if s2.rd_ctx = s2.ctx then
+            clear_valid(s2.set);
+          end;
+        end;
+        clear_op(n3);
+      elsif s2.kind = OP_SWEEP then
+        for f: filter_t do
+          if !isundefined(s2.rd_ctx) then
+            if filters[f].active & filters[f].ctx = s2.rd_ctx then
+              clear_valid(s2.set);
+            end;
+          end;
+        end;
+        for f: filter_t do
+          if s2.mask[f] & filters[f].active then
+            filters[f].remain := filters[f].remain - 1;
+            if filters[f].remain = 0 then
+              undefine filters[f];
+              filters[f].active := false;
+            end;
+          end;
+        end;
+        clear_op(n3);
+      else
+        clear_op(n3);
+      end;
+    end;
+
+    -- S1 SRAM read or fill write
+    if s1.valid then
+      n2 := s1;
+      if s1.kind = OP_FILL then
+        sram[s1.set].ctx := s1.ctx;
+        copy_epoch(sram[s1.set].cov, s1.cov);
+        vld[s1.set] := true;
+        undefine mshr[s1.mshr];
+        mshr[s1.mshr].valid := false;
+        clear_op(n2);
+      else
+        if isundefined(sram[s1.set].ctx) then
+          undefine n2.rd_ctx;
+        else
+          n2.rd_ctx := sram[s1.set].ctx;
+        end;
+        copy_epoch(n2.rd_cov, sram[s1.set].cov);
+        if VALID_READ_S1 = 1 then
+          n2.rd_valid := vld[s1.set];
+        end;
+      end;
+    end;
+
+    -- S0 arbitration: invalidation, fill, lookup, sweep
+    -- A reserved slot taken by a probe is owed to the sweep until granted
+    if RESERVE_PERIOD = 0 then
+      reserved := any_slot & any_filter();
+    else
+      reserved := (slot = RESERVE_PERIOD - 1 | owed) & any_filter();
+    end;
+    grant_fill := false;
+    grant_lookup := false;
+    grant_sweep := false;
+    probe_code := 0;
+    if ARB_RTL = 1 then
+      grant_probe := false;
+      if reserved then
+        grant_sweep := true;
+      elsif probe_count > 0 then
+        grant_probe := true;
+        probe_code := probe_q[0];
+        probe_q[0] := probe_q[1];
+        probe_q[1] := 0;
+        probe_count := probe_count - 1;
+      elsif fill_q.valid & inv_in = 0 then
+        grant_fill := true;
+      elsif lookup_q.valid & free_mshrs() > lookups_in_flight() then
+        grant_lookup := true;
+      elsif any_filter() then
+        grant_sweep := true;
+      end;
+    else
+      grant_probe := inv_in != 0 & !is_bulk(inv_in);
+      probe_code := inv_in;
+    end;
+    if ARB_RTL = 0 & !grant_probe & (inv_in = 0 | BULK_NO_SLOT = 1) then
+      if reserved then
+        grant_sweep := true;
+      elsif fill_q.valid then
+        grant_fill := true;
+      elsif lookup_q.valid & free_mshrs() > lookups_in_flight() then
+        grant_lookup := true;
+      elsif any_filter() then
+        grant_sweep := true;
+      end;
+    end;
+
+    if reserved & !grant_sweep & RESERVED_SLOT_LOST = 0 & ARB_RTL = 0 then
+      owed := true;
+    end;
+    if !any_filter() then
+      owed := false;
+    end;
+
+    if grant_probe then
+      n1.valid := true;
+      n1.kind := OP_PROBE;
+      n1.set := desc_set(probe_code);
+      n1.ctx := desc_ctx(probe_code);
+    elsif grant_fill then
+      m := fill_q.mshr;
+      if fill_q.checked | fill_accept(fill_q.lag, mshr[m].set, mshr[m].ctx) then
+        n1.valid := true;
+        n1.kind := OP_FILL;
+        n1.set := mshr[m].set;
+        n1.ctx := mshr[m].ctx;
+        n1.mshr := m;
+        copy_epoch(n1.cov, fill_q.cov);
+      end;
+      undefine fill_q;
+      fill_q.valid := false;
+    elsif grant_lookup then
+      n1.valid := true;
+      n1.kind := OP_LOOKUP;
+      n1.set := lookup_q.set;
+      n1.ctx := lookup_q.ctx;
+      if ARB_RTL = 1 then
+        n1.ep := hit_lag;
+      end;
+      undefine lookup_q;
+      lookup_q.valid := false;
+    elsif grant_sweep then
+      owed := false;
+      n1.valid := true;
+      n1.kind := OP_SWEEP;
+      n1.set := sweep_ptr;
+      for f: filter_t do
+        n1.mask[f] := filters[f].active;
+      end;
+      sweep_ptr := (sweep_ptr + 1) % NUM_SETS;
+    end;
+
+    -- Descriptor received: epoch, filter or whole clear, ghost marks
+    if inv_in != 0 then
+      if batch_left = 0 then
+        hit_lag := 1;
+        batch_started := true;
+        if fill_q.valid then
+          fill_q.lag := older(fill_q.lag);
+          age_cov(fill_q.cov);
+        end;
+        for s: set_t do
+          age_cov(sram[s].cov);
+        end;
+        age_op(n1);
+        age_op(n2);
+        age_op(n3);
+        last_single := !two;
+        undefine last_set;
+        undefine last_ctx;
+        last_kind_bulk := false;
+        if two then
+          batch_left := 1;
+        else
+          last_kind_bulk := is_bulk(inv_in);
+          last_ctx := desc_ctx(inv_in);
+          if !is_bulk(inv_in) then
+            last_set := desc_set(inv_in);
+          end;
+        end;
+      else
+        batch_left := 0;
+      end;
+
+      for s: set_t do
+        if !isundefined(sram[s].ctx) then
+          if desc_covers(inv_in, s, sram[s].ctx) then
+            mark_cov(sram[s].cov);
+          end;
+        end;
+      end;
+      mark_op(n1, inv_in);
+      mark_op(n2, inv_in);
+      mark_op(n3, inv_in);
+      if fill_q.valid & fill_q.checked then
+        if desc_covers(inv_in, mshr[fill_q.mshr].set, mshr[fill_q.mshr].ctx) then
+          mark_cov(fill_q.cov);
+        end;
+      end;
+
+      if ARB_RTL = 1 & !is_bulk(inv_in) then
+        probe_q[probe_count] := inv_in;
+        probe_count := probe_count + 1;
+      end;
+
+      if is_bulk(inv_in) then
+        free := false;
+        for f: filter_t do
+          if !free & !filters[f].active then
+            free := true;
+            installed := true;
+            filters[f].active := true;
+            filters[f].ctx := desc_ctx(inv_in);
+            filters[f].remain := NUM_SETS;
+            if SWEEP_BOUND > 0 then
+              filters[f].age := 0;
+            end;
+          end;
+        end;
+        if !free then
+          for s: set_t do
+            clear_valid(s);
+          end;
+          for f: filter_t do
+            undefine filters[f];
+            filters[f].active := false;
+          end;
+        end;
+      end;
+    end;
+
+    -- In-flight sweeps started before a filter existed do not count for it
+    if SWEEP_COUNTS_IN_FLIGHT = 1 then
+      for f: filter_t do
+        if n1.valid then
+          if n1.kind = OP_SWEEP & filters[f].active then
+            n1.mask[f] := true;
+          end;
+        end;
+        if n2.valid then
+          if n2.kind = OP_SWEEP & filters[f].active then
+            n2.mask[f] := true;
+          end;
+        end;
+      end;
+    end;
+
+    -- Filter ages for the sweep bound
+    if SWEEP_BOUND > 0 then
+      for f: filter_t do
+        if filters[f].active then
+          assert filters[f].age < SWEEP_BOUND "sweep runs past its bound";
+          filters[f].age := filters[f].age + 1;
+        end;
+      end;
+    end;
+
+    -- Hit epoch once every descriptor of the batch is in effect
+    if batch_started & batch_left = 0 then
+      done := true;
+      if n1.valid then if n1.kind = OP_PROBE then done := false; end; end;
+      if n2.valid then if n2.kind = OP_PROBE then done := false; end; end;
+      if probe_count > 0 then
+        done := false;
+      end;
+      if done then
+        hit_lag := 0;
+        batch_started := false;
+      end;
+    end;
+
+    -- The RTL restarts the slot count at every install, so the next slot is reserved
+    if RESERVE_PERIOD > 0 then
+      if ARB_RTL = 1 & (installed | !any_filter()) then
+        slot := RESERVE_PERIOD - 1;
+      else
+        slot := (slot + 1) % RESERVE_PERIOD;
+      end;
+    end;
+    s1 := n1;
+    s2 := n2;
+    s3 := n3;
+  end;
+end;
+
+-- Inputs between clock edges, sampled by S0 at the next edge. A walk
+-- result carries the new epoch only after the last descriptor of a batch.
+ruleset set: set_t; ctx: ctx_t do
+  rule "lookup arrives"
+    !lookup_q.valid
+  ==>
+  begin
+    lookup_q.valid := true;
+    lookup_q.set := set;
+    lookup_q.ctx := ctx;
+  end;
+end;
+
+ruleset m: mshr_t; lag: 0..1 do
+  rule "walk result arrives"
+    !fill_q.valid & mshr[m].valid & !(s1.valid & s1.kind = OP_FILL & s1.mshr = m)
+    & (lag = 1 | batch_left = 0)
+  ==>
+  begin
+    fill_q.valid := true;
+    fill_q.mshr := m;
+    fill_q.lag := lag;
+    if FILL_CHECK_AT_ARRIVAL = 1 then
+      fill_q.checked := fill_accept(lag, mshr[m].set, mshr[m].ctx);
+      if !fill_q.checked then
+        undefine fill_q;
+        fill_q.valid := false;
+      end;
+    else
+      fill_q.checked := false;
+    end;
+  end;
+end;
+
+startstate
+begin
+  for s: set_t do
+    vld[s] := false;
+    undefine sram[s];
+  end;
+  clear_op(s1);
+  clear_op(s2);
+  clear_op(s3);
+  undefine lookup_q;
+  lookup_q.valid := false;
+  undefine fill_q;
+  fill_q.valid := false;
+  for m: mshr_t do
+    undefine mshr[m];
+    mshr[m].valid := false;
+  end;
+  for f: filter_t do
+    undefine filters[f];
+    filters[f].active := false;
+  end;
+  sweep_ptr := 0;
+  slot := 0;
+  owed := false;
+  probe_q[0] := 0;
+  probe_q[1] := 0;
+  probe_count := 0;
+  hit_lag := 0;
+  batch_left := 0;
+  batch_started := false;
+  last_single := false;
+  last_kind_bulk := false;
+  undefine last_set;
+  undefine last_ctx;
+end;
+
+-- Progress from every reachable state
+liveness "filters retire" CHECK_PROGRESS = 0 | (!any_filter());
+liveness "batch takes effect" CHECK_PROGRESS = 0 | (hit_lag = 0);
+liveness "MSHR 0 is freed" CHECK_PROGRESS = 0 | (!mshr[0].valid);
+liveness "last MSHR is freed" CHECK_PROGRESS = 0 | (!mshr[NUM_MSHRS-1].valid);

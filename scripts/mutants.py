@@ -1,0 +1,483 @@
+#!/usr/bin/env python3
+"""Mutation table: draw one-line RTL faults and run each against its test."""
+
+import argparse
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = "dv/mutants.tsv"
+COLUMNS = ["id", "file", "line", "class", "operator", "old", "new", "test"]
+HEADER = [
+    "# Mutation table. Every row is a deliberate test bug: a one-line fault that",
+    "# scripts/mutants.py run applies to a copy of rtl/ and dv/, never to the",
+    "# product. Rows were drawn by scripts/mutants.py draw (seed in the line below)",
+    "# and are generated; a row leaves only if it does not build or its line is gone.",
+]
+
+# Fixed operator list
+OPERATORS = [
+    "invert-condition",
+    "eq-to-ne",
+    "and-to-or",
+    "or-to-and",
+    "swap-plus-minus",
+    "constant-plus-one",
+    "drop-term",
+    "stuck-at-0",
+]
+
+CONTROL_NAMES = re.compile(
+    r"valid|ready|vld|state|busy|stall|grant|ack|done|pend|credit|_en\b|enable|"
+    r"sel|fire|hit|miss|stale|retire|full|empty|cnt|count|ptr|epoch|timeout|retry|"
+    r"phase|fsm|mode|flag|stage|kill|drop|restart"
+)
+SKIP_LINE = re.compile(
+    r"^\s*(//|`|module\b|endmodule|input\b|output\b|inout\b|parameter\b|localparam\b|"
+    r"wire\b|reg\b|integer\b|genvar\b|function\b|endfunction|task\b|endtask|"
+    r"begin\b|end\b|else\s*$|else\s+begin|endcase|endgenerate|generate\b|default\s*:\s*$|"
+    r"for\s*\(|\)\s*;|\);)"
+)
+ZERO_VALUE = re.compile(r"^(0+|\d*'[bdh]0+|\{[^{}]*\{\s*\d*'[bdh]0+\s*\}\s*\})$")
+IDENT = r"[!~]?[A-Za-z_][\w]*(?:\[[^\]]*\])*"
+
+
+def log(message):
+    print(message, flush=True)
+
+
+# Mutation operators
+
+def op_invert_condition(text):
+    match = re.search(r"\b(if|while)\s*\((.*)\)\s*(begin)?\s*$", text)
+    if not match:
+        match = re.search(r"\b(if)\s*\((.*)\)\s*(\S.*;)\s*$", text)
+        if not match:
+            return None
+    start, end = match.span(2)
+    return text[:start] + "!(" + text[start:end] + ")" + text[end:]
+
+
+def op_eq_to_ne(text):
+    match = re.search(r"(?<![=!<>])(==|!=)(?!=)", text)
+    if not match:
+        return None
+    new = "!=" if match.group(1) == "==" else "=="
+    return text[:match.start()] + new + text[match.end():]
+
+
+def op_and_to_or(text):
+    match = re.search(r"&&|(?<![&~])\s&\s(?!&)", text)
+    if not match:
+        return None
+    new = "||" if match.group(0) == "&&" else " | "
+    return text[:match.start()] + new + text[match.end():]
+
+
+def op_or_to_and(text):
+    match = re.search(r"\|\||(?<![|~])\s\|\s(?!\|)", text)
+    if not match:
+        return None
+    new = "&&" if match.group(0) == "||" else " & "
+    return text[:match.start()] + new + text[match.end():]
+
+
+def outside_brackets(text, position):
+    return text[:position].count("[") == text[:position].count("]")
+
+
+def op_swap_plus_minus(text):
+    for match in re.finditer(r"(?<=[\w\)\]])\s*([+-])\s*(?=[\w\(\{'])", text):
+        start, end = match.span(1)
+        if text[end:end + 1] == ":" or not outside_brackets(text, start):
+            continue
+        new = "-" if match.group(1) == "+" else "+"
+        return text[:start] + new + text[end:]
+    return None
+
+
+def op_constant_plus_one(text):
+    match = re.search(r"\b(\d+)'([bdh])([0-9a-fA-F_]+)\b", text)
+    if match:
+        width = int(match.group(1))
+        base = {"b": 2, "d": 10, "h": 16}[match.group(2)]
+        value = (int(match.group(3).replace("_", ""), base) + 1) % (1 << width)
+        digits = {2: format(value, "b"), 10: str(value), 16: format(value, "x")}[base]
+        new = "%d'%s%s" % (width, match.group(2), digits)
+        return text[:match.start()] + new + text[match.end():]
+    code = text.split("//")[0]
+    match = re.search(r"(?<![\w'\[:])(\d+)(?![\w'\]:])", code)
+    if not match:
+        return None
+    return text[:match.start()] + str(int(match.group(1)) + 1) + text[match.end():]
+
+
+def op_drop_term(text):
+    match = re.search(r"\s*(\|\||&&|\||&)\s*(" + IDENT + r")(?=\s*[\);,]|\s*(\|\||&&|\||&))", text)
+    if not match:
+        return None
+    if text[:match.start()].rstrip().endswith(("(", "=", "?", ":")):
+        return None
+    return text[:match.start()] + text[match.end():]
+
+
+def op_stuck_at_0(text):
+    match = re.search(r"^(\s*(?:assign\s+)?[\w\.\[\]:+\-\s]+?\s*<?=)\s*([^=].*);(\s*//.*)?$", text)
+    if not match or re.match(r"\s*(if|for|while|case)\b", text):
+        return None
+    # A right-hand side that is already zero would give an equivalent mutant
+    if ZERO_VALUE.match(match.group(2).strip()):
+        return None
+    return match.group(1) + " 0;" + (match.group(3) or "")
+
+
+APPLY = {
+    "invert-condition": op_invert_condition,
+    "eq-to-ne": op_eq_to_ne,
+    "and-to-or": op_and_to_or,
+    "or-to-and": op_or_to_and,
+    "swap-plus-minus": op_swap_plus_minus,
+    "constant-plus-one": op_constant_plus_one,
+    "drop-term": op_drop_term,
+    "stuck-at-0": op_stuck_at_0,
+}
+
+
+def mutate(text, index):
+    # Rotate through the operators that apply to the line
+    usable = [name for name in OPERATORS if APPLY[name](text) not in (None, text)]
+    name = usable[index % len(usable)]
+    return name, APPLY[name](text)
+
+
+# Candidate lines
+
+def rtl_files(root):
+    names = sorted(n for n in os.listdir(os.path.join(root, "rtl"))
+                   if n.startswith("pst_") and n.endswith(".v") and n != "pst_top.v")
+    return ["rtl/" + n for n in names]
+
+
+def candidates(root):
+    rows = []
+    for path in rtl_files(root):
+        with open(os.path.join(root, path)) as handle:
+            lines = handle.read().split("\n")
+        in_comment = False
+        for number, text in enumerate(lines, 1):
+            stripped = text.strip()
+            if in_comment:
+                in_comment = "*/" not in stripped
+                continue
+            if stripped.startswith("/*"):
+                in_comment = "*/" not in stripped
+                continue
+            if not stripped or SKIP_LINE.match(text) or "\t" in text or "rst_n" in text:
+                continue
+            if not any(APPLY[name](text) not in (None, text) for name in OPERATORS):
+                continue
+            control = bool(re.search(r"\b(if|case|while)\b|\?", stripped))
+            target = re.match(r"\s*(?:assign\s+)?([\w\.]+)", text)
+            if target and CONTROL_NAMES.search(target.group(1)):
+                control = True
+            rows.append((path, number, "control" if control else "data"))
+    return rows
+
+
+def random_source(seed, size=1 << 20):
+    data = bytearray()
+    counter = 0
+    while len(data) < size:
+        data += hashlib.sha256(("%s:%d" % (seed, counter)).encode()).digest()
+        counter += 1
+    return bytes(data)
+
+
+def shuffled(items, seed):
+    with tempfile.NamedTemporaryFile(delete=False) as source:
+        source.write(random_source(seed))
+        source_path = source.name
+    try:
+        result = subprocess.run(["shuf", "--random-source=" + source_path],
+                                input="\n".join(items) + "\n", capture_output=True,
+                                text=True, check=True)
+    finally:
+        os.unlink(source_path)
+    return [line for line in result.stdout.split("\n") if line]
+
+
+# Test lists
+
+def read_tests(root):
+    tests = []
+    lists = [os.path.join(root, "dv/testbenches.txt")]
+    unit_dir = os.path.join(root, "dv/unit")
+    if os.path.isdir(unit_dir):
+        for name in sorted(os.listdir(unit_dir)):
+            lists.append(os.path.join(unit_dir, name, "tests.txt"))
+    seen = set()
+    for path in lists:
+        if not os.path.exists(path):
+            continue
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if not fields or fields[0].startswith("#"):
+                    continue
+                if len(fields) != 5:
+                    raise SystemExit("unparsed test line in %s: %s" % (path, line.rstrip()))
+                if fields[0] in seen:
+                    continue
+                seen.add(fields[0])
+                tests.append(dict(zip(["name", "tbdir", "top", "params", "plusargs"], fields)))
+    return tests
+
+
+def tb_files(root, tbdir):
+    path = os.path.join(root, tbdir, "tb.f")
+    if not os.path.exists(path):
+        return []
+    with open(path) as handle:
+        return [line.strip() for line in handle if line.strip() and not line.startswith("+")]
+
+
+def pick_test(root, tests, rtl_path):
+    # Prefer the smallest testbench that compiles the file, so a unit's own test wins
+    best = None
+    for test in tests:
+        files = tb_files(root, test["tbdir"])
+        if rtl_path not in files:
+            continue
+        key = (len(files), 0 if test["tbdir"].startswith("dv/unit/") else 1)
+        if best is None or key < best[0]:
+            best = (key, test["name"])
+    return best[1] if best else "-"
+
+
+# Table
+
+def read_table(path):
+    rows = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.rstrip("\n")
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split("\t")
+            if fields[0] == "id":
+                continue
+            if len(fields) != len(COLUMNS):
+                raise SystemExit("unparsed table row: " + line)
+            rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def draw(args):
+    root = os.path.abspath(args.root)
+    out = os.path.join(root, args.out) if not os.path.isabs(args.out) else args.out
+    existing = read_table(out) if os.path.exists(out) else []
+    if existing and not args.add:
+        raise SystemExit("%s exists; later draws only add rows (use --add)" % out)
+    taken = {(row["file"], int(row["line"])) for row in existing}
+
+    pool = candidates(root)
+    log("candidate lines: %d (%d control) in %d files" % (
+        len(pool), sum(1 for row in pool if row[2] == "control"), len(rtl_files(root))))
+    order = shuffled(["%s:%d:%s" % row for row in pool], args.seed)
+    tests = read_tests(root)
+
+    want = {"control": args.count // 2, "data": args.count - args.count // 2}
+    picked = []
+    for item in order:
+        path, number, kind = item.rsplit(":", 2)
+        number = int(number)
+        if (path, number) in taken or want[kind] == 0:
+            continue
+        want[kind] -= 1
+        picked.append((path, number, kind))
+        if not any(want.values()):
+            break
+    if any(want.values()):
+        raise SystemExit("not enough candidate lines: still need %s" % want)
+
+    next_id = max([int(row["id"]) for row in existing] + [0]) + 1
+    new_rows = []
+    for index, (path, number, kind) in enumerate(picked):
+        with open(os.path.join(root, path)) as handle:
+            text = handle.read().split("\n")[number - 1]
+        operator, new = mutate(text, next_id + index)
+        row = {
+            "id": str(next_id + index),
+            "file": path,
+            "line": str(number),
+            "class": kind,
+            "operator": operator,
+            "old": text.strip(),
+            "new": new.strip(),
+            "test": pick_test(root, tests, path),
+        }
+        new_rows.append(row)
+        log("row %s: %s:%s %s %s -> test %s" % (row["id"], path, number, kind, operator, row["test"]))
+
+    write_header = not os.path.exists(out)
+    os.makedirs(os.path.dirname(out), exist_ok=True)
+    with open(out, "a") as handle:
+        if write_header:
+            handle.write("\n".join(HEADER) + "\n")
+            handle.write("# draw seed %s\n" % args.seed)
+            handle.write("\t".join(COLUMNS) + "\n")
+        else:
+            handle.write("# draw seed %s, rows added\n" % args.seed)
+        for row in new_rows:
+            handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
+    log("wrote %d rows to %s" % (len(new_rows), out))
+
+
+# Run
+
+def verilator_build(work, test, objdir, logfile):
+    # Same Verilator command as scripts/run_tests.sh
+    command = ["verilator", "--binary", "--timing", "--assert", "-j", "4", "-O1",
+               "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "--x-assign", "unique", "--x-initial", "unique",
+               "-CFLAGS", "-O1", "--top-module", test["top"]]
+    if test["params"] != "-":
+        command += ["-G" + item for item in test["params"].split(",")]
+    command += ["-f", os.path.join(test["tbdir"], "tb.f"), "-Mdir", objdir, "-o", "sim"]
+    with open(logfile, "w") as handle:
+        result = subprocess.run(command, cwd=work, stdout=handle, stderr=subprocess.STDOUT)
+    return result.returncode == 0
+
+
+def simulate(work, test, objdir, logfile, limit):
+    command = [os.path.join(objdir, "sim"), "+verilator+rand+reset+2", "+verilator+seed+1"]
+    if test["plusargs"] != "-":
+        command += test["plusargs"].split(",")
+    with open(logfile, "w") as handle:
+        try:
+            result = subprocess.run(command, cwd=work, stdout=handle,
+                                    stderr=subprocess.STDOUT, timeout=limit)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            return "timeout"
+    with open(logfile, errors="replace") as handle:
+        text = handle.read()
+    passed = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text and "%Error" not in text
+    return "passed" if passed else "failed"
+
+
+def copy_tree(root, work):
+    for name in ("rtl", "dv"):
+        shutil.copytree(os.path.join(root, name), os.path.join(work, name))
+
+
+def run_test(root, test, row, build, limit):
+    work = tempfile.mkdtemp(prefix="mutant_", dir=build)
+    try:
+        copy_tree(root, work)
+        if row is not None:
+            path = os.path.join(work, row["file"])
+            with open(path) as handle:
+                lines = handle.read().split("\n")
+            number = int(row["line"])
+            if number > len(lines) or lines[number - 1].strip() != row["old"]:
+                return "line-gone"
+            indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+            lines[number - 1] = indent + row["new"]
+            with open(path, "w") as handle:
+                handle.write("\n".join(lines))
+        tag = "base_" + test["name"] if row is None else "row%s" % row["id"]
+        objdir = os.path.join(work, "obj")
+        if not verilator_build(work, test, objdir, os.path.join(build, tag + ".build.log")):
+            return "build-error"
+        return simulate(work, test, objdir, os.path.join(build, tag + ".sim.log"), limit)
+    finally:
+        shutil.rmtree(work, ignore_errors=True)
+
+
+def run(args):
+    root = os.path.abspath(args.root)
+    table = os.path.join(root, args.table) if not os.path.isabs(args.table) else args.table
+    rows = read_table(table)
+    tests = {test["name"]: test for test in read_tests(root)}
+
+    # A unit's rows are those in its files or checked by its own testbench
+    if args.unit:
+        unit = args.unit[4:] if args.unit.startswith("pst_") else args.unit
+        rows = [row for row in rows
+                if os.path.basename(row["file"]).startswith("pst_" + unit)
+                or (row["test"] in tests and tests[row["test"]]["tbdir"] == "dv/unit/" + unit)]
+    if args.rows:
+        wanted = set(args.rows.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
+    if not rows:
+        raise SystemExit("no rows to run")
+    build = os.path.join(root, "build/mutants")
+    os.makedirs(build, exist_ok=True)
+
+    # Check each named test passes unmutated, or its kills mean nothing
+    baseline = {}
+    for name in sorted({row["test"] for row in rows}):
+        if name not in tests:
+            baseline[name] = "no-test"
+            log("baseline %s: no such test" % name)
+            continue
+        baseline[name] = run_test(root, tests[name], None, build, args.timeout)
+        log("baseline %s: %s" % (name, baseline[name]))
+
+    counts = {}
+    results = []
+    for row in rows:
+        name = row["test"]
+        if baseline[name] != "passed":
+            status = "baseline-" + baseline[name]
+        else:
+            outcome = run_test(root, tests[name], row, build, args.timeout)
+            status = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
+        counts[status] = counts.get(status, 0) + 1
+        results.append((row["id"], row["file"], row["line"], row["operator"], name, status))
+        log("row %s %s:%s %s (%s): %s" % (row["id"], row["file"], row["line"],
+                                          row["operator"], name, status))
+
+    with open(os.path.join(build, "results.tsv"), "w") as handle:
+        handle.write("id\tfile\tline\toperator\ttest\tstatus\n")
+        for result in results:
+            handle.write("\t".join(result) + "\n")
+    others = ", ".join("%d %s" % (value, key) for key, value in sorted(counts.items())
+                       if key not in ("killed", "survived"))
+    log("%d killed, %d survived%s" % (counts.get("killed", 0), counts.get("survived", 0),
+                                       (" (" + others + ", no kill)") if others else ""))
+    return 0 if len(rows) == counts.get("killed", 0) else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--root", default=ROOT, help="repository root")
+    sub = parser.add_subparsers(dest="command", required=True)
+
+    draw_parser = sub.add_parser("draw", help="draw lines and write the table")
+    draw_parser.add_argument("--seed", required=True, help="seed of the shuf random source")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--out", default=TABLE)
+    draw_parser.add_argument("--add", action="store_true", help="append rows to an existing table")
+
+    run_parser = sub.add_parser("run", help="apply each row to a copy and run its test")
+    run_parser.add_argument("--unit", help="only rows of this unit (e.g. l2slice)")
+    run_parser.add_argument("--rows", help="only these row ids, comma separated")
+    run_parser.add_argument("--table", default=TABLE)
+    run_parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per run in seconds")
+
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
