@@ -179,3 +179,21 @@ Error events
 
 Each source pulses ``ras_valid`` with one ``RASE`` event per cycle at most.
 A unit that can raise two events in one cycle queues the second.
+
+Slice pipeline rules
+--------------------
+
+The slice keeps these rules, which the slice pipeline model in
+``doc/models.rst`` checks:
+
+* The valid flops are read again in S2, so a clear that lands while a lookup
+  is in S1 turns the lookup into a miss.
+* No fill wins S0 in a cycle that carries a descriptor, and a fill's epoch is
+  checked when it wins S0, not when it arrives.
+* A clear wins over a fill of the same set in the same cycle.
+* The hit epoch stays at the previous epoch until every descriptor of the
+  batch has been received and is in effect, so a hit may carry an older
+  epoch than the one current in S2. An older epoch only makes a receiver
+  drop the fill.
+* A by-VA probe never takes the S0 slot reserved for the sweep, so a sweep
+  ends within its bound under any probe and lookup load.
