@@ -1,0 +1,324 @@
+Walker
+======
+
+``pst_walk`` runs ``NUM_WALKERS`` page-table walks at once. Each walk context
+holds one walk, and all contexts share one step engine. A context waits for
+one thing at a time (a walk-cache answer, a memory read or an update), so the
+waits of different contexts overlap while the shared logic serves one
+context per cycle in each of its stages. The engine issues at most one S1WC
+lookup, one stage-2 lookup, one memory read and one descriptor check per
+cycle.
+
+The unit is split into five files:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - File
+     - Contents
+   * - ``rtl/pst_walk.v``
+     - Context state, arbiters, walk-cache, memory and update ports, stale
+       marking, timeout
+   * - ``rtl/pst_walk_out.v``
+     - Result, fill and error-event registers, epoch, ``inv_ack`` and
+       ``old_fill``
+   * - ``rtl/pst_walk_step.v``
+     - The step engine: one event of one context per cycle
+   * - ``rtl/pst_walk_chk.v``
+     - Guest and host descriptor decode and checks
+   * - ``rtl/pst_walk_arb.v``
+     - Round-robin arbiter, one instance per shared resource
+
+Ports
+-----
+
+The port list is fixed by the instance in ``pst_top``, and the timing of
+each interface is given in the unit-interface guide.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Interface
+     - Ports
+     - Peer
+   * - Walk requests and results
+     - ``wreq_valid``, ``wreq_ready``, ``wreq``, ``wrsp_valid``,
+       ``wrsp_mshr``, ``wrsp_rec``
+     - ``pst_l2slice``
+   * - Walk-cache lookups
+     - ``s1_lk_valid``, ``s1_lk_key``, ``s1_rsp``, ``s2_lk_valid``,
+       ``s2_lk_vmid``, ``s2_lk_ipa``, ``s2_rsp``
+     - ``pst_pwc``
+   * - Walk-cache fills
+     - ``s1_fill*``, ``s2wc_fill*``, ``ntlb_fill*``, each with its epoch
+     - ``pst_pwc``
+   * - Descriptor reads
+     - ``rd_valid``, ``rd_ready``, ``rd_ctx``, ``rd_addr``, ``rd_rsp_*``,
+       ``cancel_valid``, ``cancel_ctx``
+     - ``pst_axi``
+   * - Updates
+     - ``ad_valid``, ``ad_ready``, ``ad_ctx``, ``ad_addr``, ``ad_expect``,
+       ``ad_set``, ``ad_host``, ``ad_rsp_*``, ``stale``
+     - ``pst_adupd``
+   * - Invalidation
+     - ``sdn_bc_*``, ``inv_ack``, ``old_fill``
+     - ``pst_sdn``
+   * - Control and errors
+     - ``csr_walk_timeout``, ``ras_valid``, ``ras_event``
+     - ``pst_csr``, ``pst_ras``
+
+Context life
+------------
+
+A slice request is accepted when a context is idle. The slices are served
+round-robin, one request per cycle, and the lowest idle context takes it.
+The context keeps the request (VPN, access type, privilege, core, MSHR ID and
+the ``CTX`` snapshot) until its result leaves.
+
+Every step of a walk passes through the same phases:
+
+#. The context raises a request for a shared resource (S1WC lookup,
+   stage-2 lookup, memory read or update) and waits for the grant.
+#. The answer is captured into the context's own data register, and the
+   context asks for the step engine.
+#. The engine arbiter grants one context per cycle. In the next cycle the
+   engine reads that context's state, checks the answer, and writes back
+   the next request or the walk's outcome.
+
+A walk begins with an S1WC lookup keyed by mode, VMID, tag ID, stage-1 root
+and VPN. A hit gives the deepest cached table pointer, and the walk goes on
+one level below it. In nested mode every guest table page and the final IPA
+are translated by a stage-2 lookup (NTLB and S2WC together). An NTLB hit
+ends the translation at once, an S2WC hit starts the stage-2 walk below the
+cached level, and a miss of both starts it at the stage-2 root.
+
+A walk-cache answer or a read response is checked two cycles after it
+arrives (capture, engine grant, check and write-back), and the next request
+of the context is raised in the cycle after that.
+
+Outcome and updates
+-------------------
+
+The engine finds a fault as soon as the failing descriptor is checked, in
+the order the specification gives. A fault or an error goes straight to the
+result queue and writes nothing. A translation is decided only after the
+final stage-2 check and the update-permission check. The context then holds
+its update list as flags over stored descriptors, in this order:
+
+#. The access flag of every stage-2 leaf read in this attempt (the four
+   guest table pages, then the final IPA), or of the host leaf in host mode
+#. Guest A of every level read in this attempt, from the root down
+#. Guest D of the leaf, for a store
+
+Each item is handed to ``pst_adupd`` as address, expected value and the bit
+to set. ``DONE`` clears the item and the next one follows. ``CHANGED``
+restarts the walk from the root, and so does ``ABORTED``, which also restarts
+the walk timeout because it comes from an invalidation. ``RETRY``,
+``NO_EXCL`` and ``POISON`` end the walk with the matching error.
+
+Levels read from a cached S1WC entry are not updated again, because the
+entry was filled only after its own walk set those bits. The stage-2 level
+of the table page that an S1WC hit points at is not cached. When that page
+needs an update and its cached stage-2 permissions lack write, you will see
+the walk restart without the S1WC, so that the stage-2 fault record carries
+the exact level.
+
+Results and fills
+-----------------
+
+A finished walk waits for the result port, which sends one result per cycle
+from a register, with the walker's current epoch. A translation then enters
+the fill phase and sends its walk-cache fills, one per cycle per structure:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Fill
+     - Content
+   * - S1WC
+     - The deepest guest table pointer read in this attempt, with the next
+       table's PA and IPA pages, the path signature, ``s2blk``, the
+       accumulated W, U and NX, and the next table page's stage-2
+       permissions
+   * - S2WC
+     - For each stage-2 walk read from memory, its deepest table pointer
+   * - NTLB
+     - Every stage-2 translation read from memory, at its leaf size
+
+Only the deepest S1WC and S2WC entries are filled, because a later walk of
+the same region hits the deepest level first.
+
+Invalidations
+-------------
+
+Each broadcast descriptor marks stale every busy context for which
+``pst_inv_stales_walk`` is true. The match is made in the cycle of the
+descriptor, and a context that would send its result in that cycle holds it
+back. A stale context restarts from the root when it reaches its outcome or
+its next update, and a stale context in the fill phase drops its remaining
+fills. The ``stale`` output carries the flags to ``pst_adupd``.
+
+The walker takes the batch's epoch in the cycle after ``bc_last`` and pulses
+``inv_ack`` in the same cycle. ``old_fill`` is high while a result or fill
+register holds a translation stamped with an older epoch.
+
+Errors and timeout
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Event
+     - Result
+     - RAS event (class, address)
+   * - Poisoned descriptor read
+     - ``BUS_ERROR``
+     - ``RAS_POISON``, read address
+   * - Poisoned exclusive access
+     - ``BUS_ERROR``
+     - ``RAS_POISON``, descriptor address
+   * - Retries exhausted
+     - ``RETRY``
+     - ``RAS_UPDATE``, descriptor address
+   * - Exclusive read answered ``OKAY``
+     - ``NO_EXCL``
+     - ``RAS_UPDATE``, descriptor address
+   * - Walk timeout
+     - ``TIMEOUT``
+     - ``RAS_TIMEOUT``, request VA
+
+The event leaves together with the result, so no event queue is needed. Its
+core field is the requesting core.
+
+Every context counts the cycles since its walk started. The count restarts
+when an invalidation restarts the walk. When it reaches ``WALK_TIMEOUT``
+(zero disables the check) while the context waits for a memory read or an
+update, the walk ends with ``TIMEOUT`` and ``cancel_valid`` names the
+context, so that ``pst_axi`` discards the late response and ``pst_adupd``
+drops the pair. One context expires per cycle. A context whose read or
+update is still held at the port, not yet accepted, does not expire.
+
+Verification
+------------
+
+The testbench in ``dv/unit/walk`` connects ``pst_walk`` to ``pst_pwc``,
+``pst_adupd``, ``pst_axi`` and an AXI4 memory model with an exclusive monitor,
+programmable latency, address-channel back-pressure, poison and held
+responses. A table builder writes guest and host tables with every page size
+on both stages, and a reference walk written from the specification gives
+the expected record of every request. The checker ``pst_walk_sva`` is bound
+to the unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Checks
+   * - ``walk_modes``
+     - Each mode, every pair of guest and stage-2 page sizes, a 1 GiB guest
+       page over 4 KiB stage-2 pages
+   * - ``walk_faults``
+     - Every fault cause in each format and stage, the update-permission
+       check with and without an S1WC hit, and that no faulting walk writes
+       memory
+   * - ``walk_updates``
+     - A, D and AF updates, lost exclusive pairs, retries exhausted, no
+       exclusive support
+   * - ``walk_edit``
+     - A table edit between update pairs: the faulting attempt writes
+       nothing, completed A bits stay, a moved leaf is walked again
+   * - ``walk_poison``
+     - Poisoned descriptor and exclusive reads, no walk-cache fill
+   * - ``walk_timeout``
+     - Timeout on a read and on an update, cancel, later walks of the
+       same context
+   * - ``walk_stale_global``
+     - A guest INVLPG from another PCID against a walk of a global leaf, and
+       the host by-VA variant, at many points of the walk. A walk that
+       faults on a page mapped while it runs. Broadcasts aligned cycle by
+       cycle with the end of a walk
+   * - ``walk_s2ipa_s1wc``
+     - A stage-2 by-IPA of a guest table page held in the S1WC, for each
+       guest level and leaf size
+   * - ``walk_random_s1``, ``walk_random_s2``
+     - Concurrent random walks in all modes with random latency,
+       back-pressure and broadcasts
+   * - ``walk_reset``
+     - Reset with walks in flight, outputs low in reset, a request in the
+       first cycle after reset
+   * - ``walk_perf``
+     - Nested walk rate with 60-cycle memory and warm walk caches
+
+Results
+-------
+
+Every test above passed in the last run of the walker testbench. The
+``walk_perf`` test builds a 64 MiB guest footprint of 4 KiB pages over a
+64 MiB guest-physical window with 4 KiB stage-2 pages placed at random,
+warms the walk caches with 1,500 walks and then measures 3,000 loads in
+random order with a fixed 60-cycle memory latency.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure
+     - Target
+     - Measured
+     - Measured by
+   * - Nested walks per 100 cycles, warm walk caches, 60-cycle memory
+     - 4
+     - 5.32
+     - ``make test`` (``walk_perf``)
+
+In ``walk_perf`` the tables are built with every A, D and AF bit already
+set, so the walks make no updates. A walk that must set bits adds two memory
+round trips per exclusive pair and runs slower.
+
+The testbench was also run against planted bugs, each applied to a copy of
+one RTL file and never to the product. These are deliberate test bugs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 15 15
+
+   * - File
+     - Change
+     - Test
+     - Outcome
+   * - ``rtl/pst_walk.v``
+     - A finished walk is sent whatever its stale flag
+     - ``walk_stale_global``
+     - Caught
+   * - ``rtl/pst_walk.v``
+     - A result is sent in the cycle of a matching descriptor
+     - ``walk_stale_global``
+     - Caught
+   * - ``rtl/pst_walk_step.v``
+     - The path signature is not extended by deeper table pages
+     - ``walk_s2ipa_s1wc``
+     - Caught
+   * - ``rtl/pst_walk_step.v``
+     - The update-permission check never fails
+     - ``walk_faults``
+     - Caught
+   * - ``rtl/pst_walk_chk.v``
+     - Every host leaf reads as having its access flag set
+     - ``walk_updates``
+     - Caught
+
+Known limits
+------------
+
+A context expires only while it waits for an accepted read or update. A
+read or update that the memory port or the update engine never accepts
+holds the context without a timeout.
+
+The tests do not cover an invalidation storm that keeps restarting one
+walk, and the random tests end in a fault for about 60 percent of their
+walks because their permissions are drawn at random.

@@ -1,0 +1,147 @@
+// Walker checker
+
+module pst_walk_sva #(
+    parameter NUM_SLICES  = 4,
+    parameter NUM_WALKERS = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_SLICES-1:0] wreq_valid,
+    input logic [NUM_SLICES-1:0] wreq_ready,
+    input logic [NUM_SLICES*147-1:0] wreq,
+    input logic [NUM_SLICES-1:0] wrsp_valid,
+    input logic [2:0] wrsp_mshr,
+    input logic rd_valid,
+    input logic rd_ready,
+    input logic [2:0] rd_ctx,
+    input logic [47:0] rd_addr,
+    input logic rd_rsp_valid,
+    input logic [2:0] rd_rsp_ctx,
+    input logic cancel_valid,
+    input logic [2:0] cancel_ctx,
+    input logic ad_valid,
+    input logic ad_ready,
+    input logic [2:0] ad_ctx,
+    input logic [47:0] ad_addr,
+    input logic [63:0] ad_expect,
+    input logic [63:0] ad_set,
+    input logic ad_host,
+    input logic ad_rsp_valid,
+    input logic [2:0] ad_rsp_ctx,
+    input logic s1_lk_valid,
+    input logic s2_lk_valid,
+    input logic s1_fill_valid,
+    input logic s2wc_fill_valid,
+    input logic ntlb_fill_valid,
+    input logic sdn_bc_valid,
+    input logic sdn_bc_last,
+    input logic inv_ack,
+    input logic ras_valid
+);
+
+  `include "pst_defs.vh"
+
+  // Requests waiting for their result, by slice and MSHR ID
+  logic [NUM_SLICES*8-1:0] sva_pend;
+  logic [ NUM_WALKERS-1:0] sva_rd_out;
+  logic [ NUM_WALKERS-1:0] sva_ad_out;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sva_pend   <= '0;
+      sva_rd_out <= '0;
+      sva_ad_out <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (wreq_valid[s] && wreq_ready[s]) sva_pend[s*8+wreq[s*WREQ_W+:3]] <= 1'b1;
+        if (wrsp_valid[s]) sva_pend[s*8+wrsp_mshr] <= 1'b0;
+      end
+      if (rd_valid && rd_ready) sva_rd_out[rd_ctx] <= 1'b1;
+      if (rd_rsp_valid) sva_rd_out[rd_rsp_ctx] <= 1'b0;
+      if (ad_valid && ad_ready) sva_ad_out[ad_ctx] <= 1'b1;
+      if (ad_rsp_valid) sva_ad_out[ad_rsp_ctx] <= 1'b0;
+      if (cancel_valid) begin
+        sva_rd_out[cancel_ctx] <= 1'b0;
+        sva_ad_out[cancel_ctx] <= 1'b0;
+      end
+    end
+  end
+
+  // Exactly one result per accepted request
+  wire [2:0] sva_rsp_slice_hits = 3'($countones(wrsp_valid));
+  logic sva_rsp_pending;
+  logic sva_req_fresh;
+
+  always_comb begin
+    sva_rsp_pending = 1'b1;
+    sva_req_fresh   = 1'b1;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (wrsp_valid[s] && !sva_pend[s*8+wrsp_mshr]) sva_rsp_pending = 1'b0;
+      if (wreq_valid[s] && wreq_ready[s] && sva_pend[s*8+wreq[s*WREQ_W+:3]]) sva_req_fresh = 1'b0;
+    end
+  end
+
+  a_rsp_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) sva_rsp_slice_hits <= 3'd1);
+  a_rsp_once :
+  assert property (@(posedge clk) disable iff (!rst_n) sva_rsp_pending);
+  a_req_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) sva_req_fresh);
+
+  // One read and one update outstanding per context
+  a_rd_one :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_valid && rd_ready) |-> !sva_rd_out[rd_ctx]);
+  a_rd_rsp_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid |-> sva_rd_out[rd_rsp_ctx]);
+  a_ad_one :
+  assert property (@(posedge clk) disable iff (!rst_n) (ad_valid && ad_ready) |-> !sva_ad_out[ad_ctx]);
+  a_ad_rsp_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) ad_rsp_valid |-> sva_ad_out[ad_rsp_ctx]);
+  a_cancel_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cancel_valid |-> (sva_rd_out[cancel_ctx] || sva_ad_out[cancel_ctx]));
+
+  // Handshake payloads hold until taken
+  a_rd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rd_valid && !rd_ready) |=> (rd_valid && $stable(
+      rd_ctx
+  ) && $stable(
+      rd_addr
+  )));
+  a_ad_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (ad_valid && !ad_ready) |=>
+      (ad_valid && $stable(
+      ad_ctx
+  ) && $stable(
+      ad_addr
+  ) && $stable(
+      ad_expect
+  ) && $stable(
+      ad_set
+  ) && $stable(
+      ad_host
+  )));
+
+  // Acknowledge a batch once, the cycle after its last descriptor
+  a_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_ack == $past(
+      sdn_bc_valid && sdn_bc_last
+  ));
+
+  // Outputs stay low in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_reset_low :
+      assert (wreq_ready == '0 && wrsp_valid == '0 && !rd_valid && !ad_valid && !cancel_valid &&
+              !s1_lk_valid && !s2_lk_valid && !s1_fill_valid && !s2wc_fill_valid &&
+              !ntlb_fill_valid && !inv_ack && !ras_valid);
+    end
+  end
+
+endmodule
+
+bind pst_walk pst_walk_sva #(
+    .NUM_SLICES (NUM_SLICES),
+    .NUM_WALKERS(NUM_WALKERS)
+) u_pst_walk_sva (.*);

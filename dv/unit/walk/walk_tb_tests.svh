@@ -1,0 +1,871 @@
+// Walker directed and random tests, included in tb_walk
+
+// Address regions: each mapping takes its own 1 GiB VA, IPA and PA region
+int va_region = 1024;
+int fault_l0 = 4;
+int ipa_region = 16;
+int pa_region = 64;
+
+function automatic bit [35:0] new_va(int size);
+  bit [35:0] base = 36'(va_region) << 18;
+  va_region++;
+  return base | (36'($urandom) & 36'h3ffff & ~size_mask(size));
+endfunction
+
+// A VA in a fresh 512 GiB region, so no walk cache holds any of its levels
+function automatic bit [35:0] new_fault_va(int size);
+  bit [35:0] base = 36'(fault_l0) << 27;
+  fault_l0++;
+  return base | (36'($urandom) & 36'h7ffffff & ~size_mask(size));
+endfunction
+
+function automatic bit [35:0] new_ipa(int size);
+  bit [35:0] base = 36'(ipa_region) << 18;
+  ipa_region++;
+  return base | (36'($urandom) & 36'h3ffff & ~size_mask(size));
+endfunction
+
+function automatic bit [35:0] new_pa(int size);
+  bit [35:0] base = 36'(pa_region) << 18;
+  pa_region++;
+  return base | (36'($urandom) & 36'h3ffff & ~size_mask(size));
+endfunction
+
+// A 4 KiB page inside a page of the given size
+function automatic bit [35:0] within_page(bit [35:0] base, int size);
+  return base | (36'($urandom) & size_mask(size));
+endfunction
+
+function automatic bit [63:0] rand_host_attr(bit s2);
+  bit [63:0] a = 64'h1;
+  a[2]   = $urandom_range(0, 3) != 0;
+  a[3]   = $urandom_range(0, 1);
+  a[4]   = $urandom_range(0, 1);
+  a[5]   = s2 ? 1'b0 : 1'($urandom_range(0, 1));
+  a[6]   = s2 ? 1'b0 : 1'($urandom_range(0, 1));
+  a[9:7] = 3'($urandom_range(0, 4));
+  a[10]  = $urandom_range(0, 1);
+  return a;
+endfunction
+
+function automatic bit [63:0] rand_guest_flags();
+  bit [63:0] f = 64'h1;
+  f[1]  = $urandom_range(0, 3) != 0;
+  f[2]  = $urandom_range(0, 1);
+  f[3]  = $urandom_range(0, 1);
+  f[4]  = $urandom_range(0, 3) == 0;
+  f[5]  = $urandom_range(0, 1);
+  f[6]  = $urandom_range(0, 1);
+  f[8]  = $urandom_range(0, 3) == 0;
+  f[63] = $urandom_range(0, 3) == 0;
+  return f;
+endfunction
+
+// Mapping helpers, returning the VA page of the mapping
+function automatic bit [35:0] map_host(int size, bit [63:0] attr);
+  bit [35:0] va = new_va(size);
+  hmap(hctx.s1root, va, new_pa(size), size, attr);
+  return va;
+endfunction
+
+// Nested: the guest page at gsize, backed by stage-2 pages of ssize. A
+// splintered page gets only a few stage-2 chunks, and their VA pages are kept.
+bit [35:0] good_pages[bit [35:0]][$];
+
+function automatic bit [35:0] map_nested_at(ctx_t c, bit [35:0] va, int gsize, int ssize,
+                                            bit [63:0] gflags, bit [63:0] s2attr, int chunks = 4);
+  bit [35:0] ipa = new_ipa(gsize > ssize ? gsize : ssize);
+  g_s2root = c.s2root;
+  g_nested = 1;
+  gmap(c.s1root, va, ipa, gsize, gflags);
+  if (ssize >= gsize) begin
+    hmap(c.s2root, ipa, new_pa(ssize), ssize, s2attr);
+  end else begin
+    bit [35:0] gbase = ipa & ~size_mask(gsize);
+    for (int k = 0; k < chunks; k++) begin
+      bit [35:0] part = within_page(gbase, gsize) & ~size_mask(ssize);
+      hmap(c.s2root, part, new_pa(ssize), ssize, s2attr);
+      good_pages[va].push_back((va & ~size_mask(gsize)) | ((part - gbase) & size_mask(gsize
+                               )) | (36'($urandom) & size_mask(ssize)));
+    end
+  end
+  return va;
+endfunction
+
+function automatic bit [35:0] map_nested(int gsize, int ssize, bit [63:0] gflags,
+                                         bit [63:0] s2attr);
+  return map_nested_at(nctx, new_va(gsize), gsize, ssize, gflags, s2attr);
+endfunction
+
+function automatic bit [35:0] map_s2off(int size, bit [63:0] gflags);
+  bit [35:0] va = new_va(size);
+  g_nested = 0;
+  gmap(octx.s1root, va, new_pa(size), size, gflags);
+  return va;
+endfunction
+
+// A 4 KiB page of a nested mapping that stage 2 maps
+function automatic bit [35:0] mapped_page(ctx_t c, bit [35:0] va, int gsize);
+  if (good_pages.exists(va)) return good_pages[va][$urandom_range(0, good_pages[va].size()-1)];
+  return within_page(va, gsize);
+endfunction
+
+// Run one walk alone and check that a fault writes nothing
+task automatic single(ctx_t c, bit [35:0] vpn, int acc, bit user, int want_cause = -1,
+                      int expect_err = 0);
+  ref_t r = ref_walk(c.mode, c.s1root, c.s2root, vpn, acc, user);
+  snap = mem;
+  if (want_cause >= 0 && !(r.status == 1 && r.cause == want_cause[3:0]))
+    fail($sformatf(
+         "test setup: vpn %h gives status %0d cause %0d, wanted cause %0d",
+         vpn,
+         r.status,
+         r.cause,
+         want_cause
+         ));
+  issue(c, vpn, acc, user, -1, expect_err);
+  drain();
+  if ((r.status == 1 || expect_err != 0) && snap_diff() != 0)
+    fail($sformatf("walk of vpn %h that ended in a fault or error changed memory", vpn));
+endtask
+
+// Every mode and every page-size pair
+task automatic t_modes();
+  $display("modes: host walks");
+  for (int size = 0; size < 3; size++) begin
+    for (int k = 0; k < 4; k++) begin
+      bit [35:0] va = map_host(size, rand_host_attr(0));
+      for (int j = 0; j < 4; j++)
+      issue(hctx, within_page(va, size), $urandom_range(0, 2), 1'($urandom));
+    end
+  end
+  drain();
+  $display("modes: nested walks, every guest and stage-2 size");
+  for (int gs = 0; gs < 3; gs++) begin
+    for (int ss = 0; ss < 3; ss++) begin
+      for (int k = 0; k < 3; k++) begin
+        bit [63:0] s2a = rand_host_attr(1);
+        bit [35:0] va;
+        s2a[2] = 1;
+        va = map_nested(gs, ss, rand_guest_flags(), s2a);
+        for (int j = 0; j < 4; j++)
+        issue(nctx, mapped_page(nctx, va, gs), $urandom_range(0, 2), 1'($urandom));
+      end
+    end
+  end
+  drain();
+  $display("modes: 1 GiB guest page over 4 KiB stage-2 pages");
+  begin
+    bit [35:0] va = map_nested(2, 0, GL_ALL, HL_S2);
+    for (int j = 0; j < 4; j++) begin
+      bit [35:0] p = mapped_page(nctx, va, 2);
+      ref_t r = ref_walk(1, nctx.s1root, nctx.s2root, p, 1, 0);
+      if (r.status != 0 || r.size != 0 || r.gsize != 2) fail("1 GiB over 4 KiB setup");
+      issue(nctx, p, 1, 0);
+    end
+  end
+  drain();
+  $display("modes: stage 2 off");
+  for (int size = 0; size < 3; size++) begin
+    for (int k = 0; k < 4; k++) begin
+      bit [35:0] va = map_s2off(size, rand_guest_flags());
+      for (int j = 0; j < 4; j++)
+      issue(octx, within_page(va, size), $urandom_range(0, 2), 1'($urandom));
+    end
+  end
+  drain();
+endtask
+
+// Every fault cause in each format, one walk at a time
+task automatic t_faults();
+  bit [35:0] va;
+  bit [35:0] tbl;
+  bit [63:0] d;
+  bit [47:0] a;
+  $display("faults: host format");
+  single(hctx, new_fault_va(0), 1, 0, 1);
+  va = new_fault_va(0);
+  hmap(hctx.s1root, va, new_pa(0), 0, HL_RWXU);
+  single(hctx, va ^ 36'h1, 1, 0, 1);
+  va = new_fault_va(0);
+  hmap(hctx.s1root, va, new_pa(0), 0, HL_RWXU | (64'h1 << 50));
+  single(hctx, va, 1, 0, 2);
+  va = new_fault_va(0);
+  hmap(hctx.s1root, va, new_pa(0), 0, HL_RWXU | (64'h1 << 11));
+  single(hctx, va, 1, 0, 2);
+  va = new_fault_va(0);
+  hmap(hctx.s1root, va, new_pa(0), 0, HL_RWXU);
+  a = {hctx.s1root, idx(va, 0), 3'b000};
+  mwr(a, mrd(a) & ~64'h2);
+  single(hctx, va, 1, 0, 2);
+  va = new_fault_va(0);
+  hmap(hctx.s1root, va, new_pa(0), 0, HL_RWXU);
+  a = hleaf_addr(hctx.s1root, va);
+  mwr(a, mrd(a) & ~64'h2);
+  single(hctx, va, 1, 0, 2);
+  va = new_fault_va(2);
+  hmap(hctx.s1root, va, new_pa(2), 2, HL_RWXU);
+  a = hleaf_addr(hctx.s1root, va);
+  mwr(a, mrd(a) | (64'h1 << 13));
+  single(hctx, within_page(va, 2), 1, 0, 2);
+  va = new_fault_va(1);
+  hmap(hctx.s1root, va, new_pa(1), 1, HL_RWXU);
+  a = hleaf_addr(hctx.s1root, va);
+  mwr(a, mrd(a) | (64'h1 << 12));
+  single(hctx, within_page(va, 1), 1, 0, 2);
+  va = new_fault_va(0);
+  hmap(hctx.s1root, va, new_pa(0), 0, (HL_RWXU & ~64'h380) | (64'h5 << 7));
+  single(hctx, va, 1, 0, 2);
+  va = new_fault_va(0);
+  hmap(hctx.s1root, va, new_pa(0), 0, HL_RWXU & ~64'h20);
+  single(hctx, va, 1, 1, 6);
+  single(hctx, va, 1, 0);
+  va = new_fault_va(0);
+  hmap(hctx.s1root, va, new_pa(0), 0, HL_RWXU & ~64'h8);
+  single(hctx, va, 2, 0, 4);
+  va = new_fault_va(0);
+  hmap(hctx.s1root, va, new_pa(0), 0, HL_RWXU & ~64'h10);
+  single(hctx, va, 0, 0, 5);
+  va = new_fault_va(0);
+  hmap(hctx.s1root, va, new_pa(0), 0, HL_RWXU & ~64'h4);
+  single(hctx, va, 1, 0, 3);
+  single(hctx, va, 2, 0);
+
+  $display("faults: guest format, nested");
+  for (int l = 0; l < 4; l++) begin
+    va = new_fault_va(0);
+    void'(map_nested_at(nctx, va, 0, 0, GL_ALL, HL_S2));
+    use_nested();
+    tbl = gtable_of(nctx.s1root, va, l);
+    d   = grd(tbl, idx(va, l));
+    gwr(tbl, idx(va, l), d & ~64'h1);
+    single(nctx, va, 1, 0, 1);
+    va = new_fault_va(0);
+    void'(map_nested_at(nctx, va, 0, 0, GL_ALL, HL_S2));
+    use_nested();
+    tbl = gtable_of(nctx.s1root, va, l);
+    d   = grd(tbl, idx(va, l));
+    gwr(tbl, idx(va, l), d | (64'h1 << (48 + l)));
+    single(nctx, va, 1, 0, 2);
+  end
+  va = new_fault_va(0);
+  void'(map_nested_at(nctx, va, 0, 0, GL_ALL, HL_S2));
+  use_nested();
+  d = grd(nctx.s1root, idx(va, 0));
+  gwr(nctx.s1root, idx(va, 0), d | 64'h80);
+  single(nctx, va, 1, 0, 2);
+  va = new_fault_va(2);
+  void'(map_nested_at(nctx, va, 2, 2, GL_ALL, HL_S2));
+  use_nested();
+  tbl = gtable_of(nctx.s1root, va, 1);
+  gwr(tbl, idx(va, 1), grd(tbl, idx(va, 1)) | (64'h1 << 13));
+  single(nctx, within_page(va, 2), 1, 0, 2);
+  va = new_fault_va(1);
+  void'(map_nested_at(nctx, va, 1, 1, GL_ALL, HL_S2));
+  use_nested();
+  tbl = gtable_of(nctx.s1root, va, 2);
+  gwr(tbl, idx(va, 2), grd(tbl, idx(va, 2)) | (64'h1 << 20));
+  single(nctx, within_page(va, 1), 1, 0, 2);
+  va = new_fault_va(0);
+  void'(map_nested_at(nctx, va, 0, 0, GL_ALL & ~64'h4, HL_S2));
+  single(nctx, va, 1, 1, 6);
+  va = new_fault_va(0);
+  void'(map_nested_at(nctx, va, 0, 0, GL_ALL, HL_S2));
+  use_nested();
+  tbl = gtable_of(nctx.s1root, va, 1);
+  gwr(tbl, idx(va, 1), grd(tbl, idx(va, 1)) & ~64'h2);
+  single(nctx, va, 2, 0, 4);
+  single(nctx, va, 1, 0);
+  va = new_fault_va(0);
+  void'(map_nested_at(nctx, va, 0, 0, GL_ALL, HL_S2));
+  use_nested();
+  tbl = gtable_of(nctx.s1root, va, 2);
+  gwr(tbl, idx(va, 2), grd(tbl, idx(va, 2)) | (64'h1 << 63));
+  single(nctx, va, 0, 0, 5);
+
+  $display("faults: stage 2 of guest table pages");
+  for (int l = 0; l < 4; l++) begin
+    ctx_t c = nctx;
+    use_nested();
+    c.s1root = alloc_gtable();
+    va = new_fault_va(0);
+    void'(map_nested_at(c, va, 0, 0, GL_ALL, HL_S2));
+    tbl = gtable_of(c.s1root, va, l);
+    a   = hleaf_addr(c.s2root, tbl);
+    mwr(a, 64'd0);
+    single(c, va, 1, 0, 1);
+    c.s1root = alloc_gtable();
+    va = new_fault_va(0);
+    void'(map_nested_at(c, va, 0, 0, GL_ALL, HL_S2));
+    tbl = gtable_of(c.s1root, va, l);
+    a   = hleaf_addr(c.s2root, tbl);
+    mwr(a, mrd(a) | (64'h1 << 11));
+    single(c, va, 1, 0, 2);
+    c.s1root = alloc_gtable();
+    va = new_fault_va(0);
+    void'(map_nested_at(c, va, 0, 0, GL_ALL, HL_S2));
+    tbl = gtable_of(c.s1root, va, l);
+    a   = hleaf_addr(c.s2root, tbl);
+    mwr(a, mrd(a) & ~64'h4);
+    single(c, va, 1, 0, 3);
+  end
+
+  $display("faults: stage 2 of the final IPA");
+  va = new_fault_va(0);
+  void'(map_nested_at(nctx, va, 0, 0, GL_ALL, HL_S2));
+  begin
+    ref_t ok = ref_walk(1, nctx.s1root, nctx.s2root, va, 1, 0);
+    bit [35:0] ipa;
+    use_nested();
+    tbl = gtable_of(nctx.s1root, va, 3);
+    ipa = grd(tbl, idx(va, 3)) >> 12;
+    a   = hleaf_addr(nctx.s2root, ipa);
+    if (ok.status != 0) fail("final IPA setup");
+    mwr(a, mrd(a) & ~64'h8);
+    single(nctx, va, 2, 0, 4);
+    mwr(a, (mrd(a) | 64'h8) & ~64'h10);
+    single(nctx, va, 0, 0, 5);
+    mwr(a, (mrd(a) | 64'h18) & ~64'h4);
+    single(nctx, va, 1, 0, 3);
+  end
+  va = new_fault_va(0);
+  void'(map_nested_at(nctx, va, 0, 0, GL_ALL, HL_S2 | (64'h2 << 7)));
+  single(nctx, va, 1, 0, 2);
+  va = new_fault_va(0);
+  void'(map_nested_at(nctx, va, 0, 2, GL_ALL, HL_S2));
+  begin
+    bit [35:0] ipa;
+    use_nested();
+    tbl = gtable_of(nctx.s1root, va, 3);
+    ipa = grd(tbl, idx(va, 3)) >> 12;
+    a   = hleaf_addr(nctx.s2root, ipa);
+    mwr(a, 64'd0);
+    single(nctx, va, 1, 0, 1);
+  end
+
+  $display("faults: update permission of guest table pages");
+  for (int l = 0; l < 4; l++) begin
+    ctx_t c = nctx;
+    use_nested();
+    c.s1root = alloc_gtable();
+    va = new_fault_va(0);
+    void'(map_nested_at(c, va, 0, 0, GL_ALL, HL_S2));
+    tbl = gtable_of(c.s1root, va, l);
+    gwr(tbl, idx(va, l), grd(tbl, idx(va, l)) & ~64'h20);
+    a = hleaf_addr(c.s2root, tbl);
+    mwr(a, mrd(a) & ~64'h8);
+    single(c, va, 1, 0, 4);
+  end
+  begin
+    ctx_t c = nctx;
+    use_nested();
+    c.s1root = alloc_gtable();
+    va = new_fault_va(0);
+    void'(map_nested_at(c, va, 0, 0, GL_ALL & ~64'h40, HL_S2));
+    tbl = gtable_of(c.s1root, va, 3);
+    a   = hleaf_addr(c.s2root, tbl);
+    mwr(a, mrd(a) & ~64'h8);
+    single(c, va, 1, 0);
+    single(c, va, 2, 0, 4);
+  end
+
+  $display("faults: update permission of a table page held in the S1WC");
+  begin
+    ctx_t c = nctx;
+    bit [35:0] va2;
+    use_nested();
+    c.s1root = alloc_gtable();
+    va = new_fault_va(0);
+    void'(map_nested_at(c, va, 0, 0, GL_ALL, HL_S2));
+    tbl = gtable_of(c.s1root, va, 3);
+    a   = hleaf_addr(c.s2root, tbl);
+    mwr(a, mrd(a) & ~64'h8);
+    single(c, va, 1, 0);
+    va2 = va ^ 36'h1;
+    begin
+      bit [35:0] ipa = new_ipa(0);
+      gwr(tbl, idx(va2, 3), {16'd0, ipa, 12'd0} | (GL_ALL & ~64'h20));
+      hmap(c.s2root, ipa, new_pa(0), 0, HL_S2);
+    end
+    single(c, va2, 1, 0, 4);
+  end
+
+  $display("faults: stage 2 off");
+  va = new_fault_va(0);
+  g_nested = 0;
+  gmap(octx.s1root, va, new_pa(0), 0, GL_ALL);
+  single(octx, va ^ 36'h200, 1, 0, 1);
+  va = new_fault_va(0);
+  gmap(octx.s1root, va, new_pa(0), 0, GL_ALL | (64'h1 << 51));
+  single(octx, va, 1, 0, 2);
+  va = new_fault_va(0);
+  gmap(octx.s1root, va, new_pa(0), 0, GL_ALL & ~64'h2);
+  single(octx, va, 2, 0, 4);
+  single(octx, va, 2, 1, 4);
+endtask
+
+// Accessed, dirty and access-flag updates
+task automatic t_updates();
+  bit [35:0] va;
+  ctx_t c;
+  int count0;
+  $display("updates: nested store with every bit clear");
+  use_nested();
+  g_tbl_flags = 64'h7;
+  g_tbl_s2attr = 64'h01c;
+  c = nctx;
+  c.s1root = alloc_gtable();
+  va = new_va(0);
+  void'(map_nested_at(c, va, 0, 0, 64'h7, 64'h21c));
+  begin
+    ref_t r = ref_walk(1, c.s1root, c.s2root, va, 2, 0);
+    if (r.nupd != 10) fail($sformatf("update setup lists %0d updates, expected 10", r.nupd));
+    count0 = excl_writes;
+    single(c, va, 2, 0);
+    if (excl_writes - count0 != 10)
+      fail($sformatf("%0d exclusive writes, expected 10", excl_writes - count0));
+    if (ref_walk(1, c.s1root, c.s2root, va, 2, 0).nupd != 0) fail("bits left clear");
+  end
+
+  $display("updates: lost exclusive pairs are retried");
+  c.s1root = alloc_gtable();
+  va = new_va(0);
+  void'(map_nested_at(c, va, 0, 0, 64'h7, 64'h21c));
+  excl_fail_count = 3;
+  count0 = excl_fails;
+  single(c, va, 1, 0);
+  if (excl_fails - count0 != 3) fail("lost pairs were not retried");
+
+  $display("updates: retries exhausted");
+  c.s1root = alloc_gtable();
+  va = new_va(0);
+  void'(map_nested_at(c, va, 0, 0, 64'h7, 64'h21c));
+  csr_retry_limit = 2;
+  excl_fail_count = 1000;
+  count0 = ras_count;
+  single(c, va, 1, 0, -1, 10);
+  excl_fail_count = 0;
+  csr_retry_limit = 16;
+  if (ras_count != count0 + 1 || last_ras[RASE_CLASS_LSB+:RAS_CLASS_W] != RAS_UPDATE)
+    fail("no update event for exhausted retries");
+
+  $display("updates: no exclusive support");
+  c.s1root = alloc_gtable();
+  va = new_va(0);
+  void'(map_nested_at(c, va, 0, 0, 64'h7, 64'h21c));
+  no_excl = 1;
+  count0  = ras_count;
+  single(c, va, 1, 0, -1, 11);
+  no_excl = 0;
+  if (ras_count != count0 + 1 || last_ras[RASE_CLASS_LSB+:RAS_CLASS_W] != RAS_UPDATE)
+    fail("no update event for missing exclusive support");
+  g_tbl_flags  = 64'h27;
+  g_tbl_s2attr = 64'h41c;
+
+  $display("updates: host access flag and stage-2-off A and D");
+  va = map_host(0, HL_RWXU & ~64'h400);
+  single(hctx, va, 1, 0);
+  if (ref_walk(0, hctx.s1root, 0, va, 1, 0).nupd != 0) fail("host access flag left clear");
+  g_tbl_flags = 64'h7;
+  va = map_s2off(1, 64'h7);
+  single(octx, within_page(va, 1), 2, 0);
+  g_tbl_flags = 64'h27;
+endtask
+
+// A table edit between update pairs
+task automatic t_edit();
+  bit [35:0] va;
+  bit [35:0] tbl1;
+  bit [35:0] tbl3;
+  bit [47:0] leaf;
+  bit [63:0] edited;
+  ctx_t c;
+  int w0;
+  $display("edit: clear P in the leaf after the level-1 A pair");
+  use_nested();
+  g_tbl_flags = 64'h7;
+  c = nctx;
+  c.s1root = alloc_gtable();
+  va = new_va(0);
+  void'(map_nested_at(c, va, 0, 0, 64'h7, HL_S2));
+  g_tbl_flags = 64'h27;
+  tbl1 = gtable_of(c.s1root, va, 1);
+  tbl3 = gtable_of(c.s1root, va, 3);
+  leaf = {ipa_to_pa(tbl3), idx(va, 3), 3'b000};
+  issue(c, va, 2, 0);
+  while (!grd(tbl1, idx(va, 1)) [5]) @(posedge clk);
+  edited = mrd(leaf) & ~64'h1;
+  mwr(leaf, edited);
+  w0 = excl_writes;
+  drain();
+  if (last_rec[RREC_STATUS_LSB+:STATUS_W] != STATUS_FAULT) fail("edited walk did not fault");
+  if (mrd(leaf) != edited) fail("the faulting attempt wrote the leaf");
+  if (excl_writes - w0 > 1) fail("exclusive writes after the changed descriptor");
+  for (int l = 0; l < 3; l++) begin
+    bit [35:0] t = gtable_of(c.s1root, va, l);
+    if (!grd(t, idx(va, l)) [5]) fail($sformatf("A bit of level %0d lost", l));
+  end
+
+  $display("edit: move the leaf to another page during the pairs");
+  g_tbl_flags = 64'h7;
+  c.s1root = alloc_gtable();
+  va = new_va(0);
+  void'(map_nested_at(c, va, 0, 0, 64'h7, HL_S2));
+  g_tbl_flags = 64'h27;
+  tbl1 = gtable_of(c.s1root, va, 1);
+  tbl3 = gtable_of(c.s1root, va, 3);
+  leaf = {ipa_to_pa(tbl3), idx(va, 3), 3'b000};
+  begin
+    bit [35:0] ipa2 = new_ipa(0);
+    hmap(c.s2root, ipa2, new_pa(0), 0, HL_S2);
+    issue(c, va, 2, 0);
+    while (!grd(tbl1, idx(va, 1)) [5]) @(posedge clk);
+    mwr(leaf, {16'd0, ipa2, 12'd0} | 64'h7);
+    drain();
+    if (last_rec[RREC_STATUS_LSB+:STATUS_W] != STATUS_OK) fail("moved walk did not translate");
+    if ((mrd(leaf) & 64'h60) != 64'h60) fail("A and D not set on the moved leaf");
+  end
+endtask
+
+// Poisoned reads
+task automatic t_poison();
+  bit [35:0] va;
+  bit [35:0] tbl;
+  bit [47:0] a;
+  ctx_t c;
+  int fills;
+  $display("poison: guest descriptor read");
+  use_nested();
+  va = new_fault_va(0);
+  void'(map_nested_at(nctx, va, 0, 0, GL_ALL, HL_S2));
+  tbl = gtable_of(nctx.s1root, va, 2);
+  a = {ipa_to_pa(tbl), idx(va, 2), 3'b000};
+  poison[a[47:3]] = 1;
+  fills = fill_count;
+  single(nctx, va, 1, 0, -1, 8);
+  if (fill_count != fills) fail("a poisoned walk filled a walk cache");
+  if (last_ras[RASE_CLASS_LSB+:RAS_CLASS_W] != RAS_POISON || last_ras[RASE_ADDR_LSB+:PA_W] != a)
+    fail($sformatf("poison event %h", last_ras));
+  poison.delete(a[47:3]);
+
+  $display("poison: exclusive read of an update");
+  c = nctx;
+  c.s1root = alloc_gtable();
+  va = new_va(0);
+  void'(map_nested_at(c, va, 0, 0, GL_ALL & ~64'h20, HL_S2));
+  tbl = gtable_of(c.s1root, va, 3);
+  a = {ipa_to_pa(tbl), idx(va, 3), 3'b000};
+  poison_excl[a[47:3]] = 1;
+  single(c, va, 1, 0, -1, 8);
+  if (last_ras[RASE_CLASS_LSB+:RAS_CLASS_W] != RAS_POISON || last_ras[RASE_ADDR_LSB+:PA_W] != a)
+    fail($sformatf("exclusive poison event %h", last_ras));
+  poison_excl.delete(a[47:3]);
+endtask
+
+// Walk timeout on a read and on an update
+task automatic t_timeout();
+  bit [35:0] va;
+  bit [35:0] tbl;
+  bit [47:0] a;
+  longint t0;
+  int cancels;
+  $display("timeout: descriptor read never answered in time");
+  use_nested();
+  csr_walk_timeout = 400;
+  va = new_fault_va(0);
+  void'(map_nested_at(nctx, va, 0, 0, GL_ALL, HL_S2));
+  tbl = gtable_of(nctx.s1root, va, 1);
+  a = {ipa_to_pa(tbl), idx(va, 1), 3'b000};
+  hold_addr = a;
+  hold_cycles = 3000;
+  cancels = cancel_count;
+  t0 = cycle;
+  issue(nctx, va, 1, 0, -1, 9);
+  drain();
+  if (cycle - t0 > 700) fail($sformatf("timeout took %0d cycles", cycle - t0));
+  if (cancel_count != cancels + 1) fail("no cancel for the timed-out read");
+  if (last_ras[RASE_CLASS_LSB+:RAS_CLASS_W] != RAS_TIMEOUT ||
+      last_ras[RASE_ADDR_LSB+:PA_W] != {va, 12'd0})
+    fail($sformatf("timeout event %h", last_ras));
+  repeat (3200) @(posedge clk);
+  hold_addr = 48'hffff_ffff_fff8;
+  $display("timeout: a later walk of the same context is clean");
+  csr_walk_timeout = 20'd65536;
+  for (int k = 0; k < 8; k++) issue(nctx, va, 1, 0);
+  drain();
+  csr_walk_timeout = 400;
+
+  $display("timeout: exclusive read of an update never answered in time");
+  va = new_va(0);
+  void'(map_nested_at(nctx, va, 0, 0, GL_ALL & ~64'h20, HL_S2));
+  tbl = gtable_of(nctx.s1root, va, 3);
+  hold_addr = {ipa_to_pa(tbl), idx(va, 3), 3'b000};
+  hold_excl_only = 1;
+  cancels = cancel_count;
+  issue(nctx, va, 1, 0, -1, 9);
+  drain();
+  if (cancel_count != cancels + 1) fail("no cancel for the timed-out update");
+  repeat (3200) @(posedge clk);
+  hold_addr = 48'hffff_ffff_fff8;
+  hold_excl_only = 0;
+  hold_cycles = 0;
+  csr_walk_timeout = 20'd65536;
+  issue(nctx, va, 1, 0);
+  drain();
+endtask
+
+// A walk reading a global leaf while another PCID invalidates its VA
+task automatic t_stale_global();
+  bit [35:0] va;
+  bit [35:0] tbl;
+  ctx_t other;
+  int saw_stale;
+  $display("stale: guest INVLPG from another PCID against a global leaf");
+  use_nested();
+  other = nctx;
+  other.tagid = 12'h1;
+  for (int delay = 10; delay < 420; delay += 23) begin
+    bit [35:0] ipa2 = new_ipa(0);
+    bit [INVD_W-1:0] q[$];
+    va = new_va(0);
+    void'(map_nested_at(nctx, va, 0, 0, GL_ALL | 64'h100, HL_S2));
+    hmap(nctx.s2root, ipa2, new_pa(0), 0, HL_S2);
+    tbl = gtable_of(nctx.s1root, va, 3);
+    issue(nctx, va, 1, 0);
+    saw_stale = 0;
+    for (int k = 0; k < delay; k++) begin
+      @(posedge clk);
+    end
+    gwr(tbl, idx(va, 3), {16'd0, ipa2, 12'd0} | GL_ALL | 64'h100);
+    q.push_back(inv_desc(INV_GUEST_VA, va, other.tagid, other.vmid));
+    broadcast(q);
+    drain();
+  end
+  $display("stale: host by-VA from another ASID against a global leaf");
+  for (int delay = 10; delay < 300; delay += 37) begin
+    bit [INVD_W-1:0] q[$];
+    va = map_host(0, HL_RWXU | 64'h40);
+    issue(hctx, va, 1, 0);
+    repeat (delay) @(posedge clk);
+    hmap(hctx.s1root, va, new_pa(0), 0, HL_RWXU | 64'h40);
+    q.push_back(inv_desc(INV_HOST_VA, va, hctx.tagid + 1, 0));
+    broadcast(q);
+    drain();
+  end
+  $display("stale: a walk that faults on a page mapped during the walk");
+  for (int delay = 10; delay < 420; delay += 29) begin
+    bit [35:0] ipa2 = new_ipa(0);
+    bit [INVD_W-1:0] q[$];
+    va = new_va(0);
+    void'(map_nested_at(nctx, va, 0, 0, GL_ALL, HL_S2));
+    hmap(nctx.s2root, ipa2, new_pa(0), 0, HL_S2);
+    tbl = gtable_of(nctx.s1root, va, 3);
+    gwr(tbl, idx(va, 3), 64'd0);
+    issue(nctx, va, 1, 0);
+    repeat (delay) @(posedge clk);
+    gwr(tbl, idx(va, 3), {16'd0, ipa2, 12'd0} | GL_ALL);
+    q.push_back(inv_desc(INV_GUEST_VA, va, other.tagid, other.vmid));
+    broadcast(q);
+    drain();
+  end
+  $display("stale: broadcasts aligned cycle by cycle with the end of a walk");
+  begin
+    longint t0;
+    int span;
+    va = new_va(0);
+    void'(map_nested_at(nctx, va, 0, 0, GL_ALL | 64'h100, HL_S2));
+    t0 = cycle;
+    issue(nctx, va, 1, 0);
+    while (outstanding() != 0) @(posedge clk);
+    span = int'(cycle - t0);
+    for (int delay = span - 16; delay < span + 2; delay++) begin
+      bit [35:0] ipa2 = new_ipa(0);
+      bit [INVD_W-1:0] q[$];
+      va = new_va(0);
+      void'(map_nested_at(nctx, va, 0, 0, GL_ALL | 64'h100, HL_S2));
+      hmap(nctx.s2root, ipa2, new_pa(0), 0, HL_S2);
+      tbl = gtable_of(nctx.s1root, va, 3);
+      issue(nctx, va, 1, 0);
+      repeat (delay) @(posedge clk);
+      gwr(tbl, idx(va, 3), {16'd0, ipa2, 12'd0} | GL_ALL | 64'h100);
+      q.push_back(inv_desc(INV_GUEST_VA, va, other.tagid, other.vmid));
+      broadcast(q);
+      drain();
+    end
+  end
+  if (stale_seen == 0) fail("no walk was ever marked stale");
+endtask
+
+// Stage-2 by-IPA of a guest table page held in the S1WC
+task automatic t_s2ipa_s1wc();
+  $display("s2ipa: unmap each guest table page on a cached path");
+  for (int gs = 0; gs < 3; gs++) begin
+    for (int l = 0; l <= 3 - gs; l++) begin
+      ctx_t c = nctx;
+      bit [35:0] va;
+      bit [35:0] p;
+      bit [35:0] tbl;
+      bit [47:0] a;
+      int r0;
+      bit [INVD_W-1:0] q[$];
+      use_nested();
+      c.s1root = alloc_gtable();
+      va = new_va(gs);
+      void'(map_nested_at(c, va, gs, 0, GL_ALL, HL_S2, 1));
+      p = mapped_page(c, va, gs);
+      if (ref_walk(1, c.s1root, c.s2root, p, 1, 0).status != 0) fail("s2ipa setup");
+      single(c, p, 1, 0);
+      r0 = reads;
+      single(c, p, 1, 0);
+      if (gs == 0 && reads - r0 > 2)
+        fail($sformatf("second walk read %0d descriptors", reads - r0));
+      tbl = gtable_of(c.s1root, va, l);
+      a   = hleaf_addr(c.s2root, tbl);
+      mwr(a, 64'd0);
+      q.push_back(inv_desc(INV_S2_IPA, tbl, 0, c.vmid));
+      broadcast(q);
+      single(c, p, 1, 0, 1);
+    end
+  end
+endtask
+
+// Random concurrent walks with broadcasts that change nothing
+task automatic t_random(int count);
+  bit [35:0] vas[$];
+  int sizes[$];
+  int modes[$];
+  $display("random: %0d walks", count);
+  lat_min = 20;
+  lat_max = 100;
+  ar_stall_pct = 20;
+  for (int k = 0; k < 48; k++) begin
+    int m = $urandom_range(0, 2);
+    int s = $urandom_range(0, 2);
+    bit [35:0] va;
+    if (m == 0) va = map_host(s, rand_host_attr(0));
+    else if (m == 1) begin
+      bit [63:0] s2a = rand_host_attr(1);
+      s2a[2] = $urandom_range(0, 7) != 0;
+      va = map_nested(s, $urandom_range(0, 2), rand_guest_flags(), s2a);
+    end else va = map_s2off(s, rand_guest_flags());
+    vas.push_back(va);
+    sizes.push_back(s);
+    modes.push_back(m);
+  end
+  for (int n = 0; n < count; n++) begin
+    int k = $urandom_range(0, vas.size() - 1);
+    ctx_t c = (modes[k] == 0) ? hctx : ((modes[k] == 1) ? nctx : octx);
+    bit [35:0] p = within_page(vas[k], sizes[k]);
+    if ($urandom_range(0, 9) == 0) p = p ^ 36'h1000;
+    issue(c, p, $urandom_range(0, 2), 1'($urandom));
+    if ($urandom_range(0, 99) == 0) begin
+      bit [INVD_W-1:0] q[$];
+      int nd = $urandom_range(1, 3);
+      for (int j = 0; j < nd; j++) begin
+        ctx_t t = (j == 0) ? c : nctx;
+        q.push_back(inv_desc($urandom_range(0, 7), p, t.tagid, t.vmid));
+      end
+      broadcast(q);
+    end
+    if ($urandom_range(0, 3) == 0) @(posedge clk);
+  end
+  drain();
+  lat_min = 60;
+  lat_max = 60;
+  ar_stall_pct = 0;
+endtask
+
+// Nested walk rate with 60-cycle memory and warm walk caches
+task automatic t_perf();
+  bit [35:0] base = 36'h0_4000_0000 >> 12;
+  bit [35:0] ipa_base = 36'h0_1000_0000 >> 12;
+  int n = 16384;
+  int perm[];
+  longint t0;
+  int c0;
+  real rate;
+  $display("perf: building a 64 MiB guest footprint over random 4 KiB host pages");
+  use_nested();
+  perm = new[n];
+  for (int i = 0; i < n; i++) perm[i] = i;
+  perm.shuffle();
+  for (int i = 0; i < n; i++) begin
+    bit [35:0] ipa = ipa_base + 36'(perm[i]);
+    gmap(nctx.s1root, base + 36'(i), ipa, 0, GL_ALL);
+    hmap(nctx.s2root, ipa, 36'h80_0000 + 36'($urandom_range(0, 1 << 20)), 0, HL_S2);
+  end
+  check_updates = 0;
+  $display("perf: warming the walk caches");
+  for (int i = 0; i < 1500; i++) issue(nctx, base + 36'($urandom_range(0, n - 1)), 1, 0);
+  drain();
+  $display("perf: measuring");
+  t0 = cycle;
+  c0 = completed;
+  for (int i = 0; i < 3000; i++) issue(nctx, base + 36'($urandom_range(0, n - 1)), 1, 0);
+  drain();
+  rate = 100.0 * (completed - c0) / (cycle - t0);
+  $display("PERF walk_nested_per_100_cycles=%0.2f (target 4.00, %0d walks in %0d cycles)", rate,
+           completed - c0, cycle - t0);
+  if (rate < 4.0) fail("nested walk rate below 4 per 100 cycles");
+  check_updates = 1;
+endtask
+
+// Reset in mid-traffic
+task automatic t_reset();
+  bit [35:0] va;
+  $display("reset: walks in flight");
+  use_nested();
+  va = map_nested(0, 0, GL_ALL, HL_S2);
+  for (int k = 0; k < 24; k++) issue(nctx, va, 1, 0);
+  repeat (150) @(posedge clk);
+  rst_n <= 0;
+  @(posedge clk);
+  for (int s = 0; s < NUM_SLICES; s++) begin
+    slice_q[s].delete();
+    mshr_q[s].delete();
+    for (int m = 0; m < NMSHR; m++) pend_v[s][m] = 0;
+  end
+  repeat (3) begin
+    @(negedge clk);
+    if (wreq_ready != 0 || wrsp_valid != 0 || rd_valid || ad_valid || s1_lk_valid ||
+        s2_lk_valid || s1_fill_valid || s2wc_fill_valid || ntlb_fill_valid || inv_ack ||
+        ras_valid || cancel_valid || stale != 0 || old_fill)
+      fail("an output is high in reset");
+  end
+  rst_n <= 1;
+  issue(nctx, va, 1, 0, 0);
+  @(posedge clk);
+  @(negedge clk);
+  if (!wreq_ready[0]) fail("request not taken in the first cycle after reset");
+  drain();
+  for (int k = 0; k < 16; k++) issue(nctx, va, 2, 0);
+  drain();
+endtask
+
+// Monitors used by the tests
+int fill_count = 0;
+int stale_seen = 0;
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    fill_count += s1_fill_valid + s2wc_fill_valid + ntlb_fill_valid;
+    if (stale != 0) stale_seen++;
+  end
+end
+
+task automatic run_test(string name);
+  case (name)
+    "modes": t_modes();
+    "faults": t_faults();
+    "updates": t_updates();
+    "edit": t_edit();
+    "poison": t_poison();
+    "timeout": t_timeout();
+    "stale_global": t_stale_global();
+    "s2ipa_s1wc": t_s2ipa_s1wc();
+    "random": t_random(3000);
+    "perf": t_perf();
+    "reset": t_reset();
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask

@@ -1,0 +1,1186 @@
+// Nested walk contexts
+
+module pst_walk (
+    clk,
+    rst_n,
+    wreq_valid,
+    wreq_ready,
+    wreq,
+    wrsp_valid,
+    wrsp_mshr,
+    wrsp_rec,
+    s1_lk_valid,
+    s1_lk_key,
+    s1_rsp,
+    s2_lk_valid,
+    s2_lk_vmid,
+    s2_lk_ipa,
+    s2_rsp,
+    s1_fill_valid,
+    s1_fill,
+    s1_fill_epoch,
+    s2wc_fill_valid,
+    s2wc_fill,
+    s2wc_fill_epoch,
+    ntlb_fill_valid,
+    ntlb_fill,
+    ntlb_fill_epoch,
+    rd_valid,
+    rd_ready,
+    rd_ctx,
+    rd_addr,
+    rd_rsp_valid,
+    rd_rsp_ctx,
+    rd_rsp_data,
+    rd_rsp_poison,
+    cancel_valid,
+    cancel_ctx,
+    ad_valid,
+    ad_ready,
+    ad_ctx,
+    ad_addr,
+    ad_expect,
+    ad_set,
+    ad_host,
+    ad_rsp_valid,
+    ad_rsp_ctx,
+    ad_rsp_status,
+    stale,
+    sdn_bc_valid,
+    sdn_bc_desc,
+    sdn_bc_epoch,
+    sdn_bc_first,
+    sdn_bc_last,
+    sdn_bc_single,
+    inv_ack,
+    old_fill,
+    csr_walk_timeout,
+    ras_valid,
+    ras_event
+);
+
+  parameter NUM_SLICES = 4;
+  parameter NUM_WALKERS = 8;
+
+  `include "pst_defs.vh"
+  `include "pst_inv_match.vh"
+
+  localparam PH_W = 4;
+  localparam [PH_W-1:0] PH_IDLE = 4'd0;
+  localparam [PH_W-1:0] PH_S1LK = 4'd1;
+  localparam [PH_W-1:0] PH_S1WAIT = 4'd2;
+  localparam [PH_W-1:0] PH_S2LK = 4'd3;
+  localparam [PH_W-1:0] PH_S2WAIT = 4'd4;
+  localparam [PH_W-1:0] PH_RDREQ = 4'd5;
+  localparam [PH_W-1:0] PH_RDWAIT = 4'd6;
+  localparam [PH_W-1:0] PH_STEP = 4'd7;
+  localparam [PH_W-1:0] PH_STEPPING = 4'd8;
+  localparam [PH_W-1:0] PH_ADREQ = 4'd9;
+  localparam [PH_W-1:0] PH_ADWAIT = 4'd10;
+  localparam [PH_W-1:0] PH_DONE = 4'd11;
+  localparam [PH_W-1:0] PH_FILL = 4'd12;
+  localparam [1:0] EV_S1 = 2'd0;
+  localparam [1:0] EV_S2 = 2'd1;
+  localparam [1:0] EV_RD = 2'd2;
+  localparam DATA_W = S1R_W_TOTAL;
+  localparam NSLOT = 5;
+  localparam ITEM_W = 4;
+  localparam [ITEM_W-1:0] ITEM_A0 = 4'd5;
+  localparam [ITEM_W-1:0] ITEM_D = 4'd9;
+
+  input clk;
+  input rst_n;
+  input [NUM_SLICES-1:0] wreq_valid;
+  output [NUM_SLICES-1:0] wreq_ready;
+  input [NUM_SLICES*WREQ_W-1:0] wreq;
+  output [NUM_SLICES-1:0] wrsp_valid;
+  output [MSHR_ID_W-1:0] wrsp_mshr;
+  output [RREC_W-1:0] wrsp_rec;
+  output s1_lk_valid;
+  output [S1K_W-1:0] s1_lk_key;
+  input [S1R_W_TOTAL-1:0] s1_rsp;
+  output s2_lk_valid;
+  output [VMID_W-1:0] s2_lk_vmid;
+  output [PN_W-1:0] s2_lk_ipa;
+  input [S2R_W_TOTAL-1:0] s2_rsp;
+  output s1_fill_valid;
+  output [S1F_W-1:0] s1_fill;
+  output [EPOCH_W-1:0] s1_fill_epoch;
+  output s2wc_fill_valid;
+  output [S2F_W-1:0] s2wc_fill;
+  output [EPOCH_W-1:0] s2wc_fill_epoch;
+  output ntlb_fill_valid;
+  output [NTF_W-1:0] ntlb_fill;
+  output [EPOCH_W-1:0] ntlb_fill_epoch;
+  output rd_valid;
+  input rd_ready;
+  output [WCTX_W-1:0] rd_ctx;
+  output [PA_W-1:0] rd_addr;
+  input rd_rsp_valid;
+  input [WCTX_W-1:0] rd_rsp_ctx;
+  input [DESC_W-1:0] rd_rsp_data;
+  input rd_rsp_poison;
+  output cancel_valid;
+  output [WCTX_W-1:0] cancel_ctx;
+  output ad_valid;
+  input ad_ready;
+  output [WCTX_W-1:0] ad_ctx;
+  output [PA_W-1:0] ad_addr;
+  output [DESC_W-1:0] ad_expect;
+  output [DESC_W-1:0] ad_set;
+  output ad_host;
+  input ad_rsp_valid;
+  input [WCTX_W-1:0] ad_rsp_ctx;
+  input [AD_ST_W-1:0] ad_rsp_status;
+  output [NUM_WALKERS-1:0] stale;
+  input sdn_bc_valid;
+  input [INVD_W-1:0] sdn_bc_desc;
+  input [EPOCH_W-1:0] sdn_bc_epoch;
+  // The walker takes the new epoch after the last descriptor, so it needs
+  // neither the first-descriptor mark nor the batch size.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input sdn_bc_first;
+  input sdn_bc_single;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input sdn_bc_last;
+  output inv_ack;
+  output old_fill;
+  input [CSR_TIMEOUT_W-1:0] csr_walk_timeout;
+  output ras_valid;
+  output [RASE_W-1:0] ras_event;
+
+  integer ctx_dec;
+  integer slice_sel;
+  integer item_idx;
+  integer ctx_done;
+  integer ctx_fill;
+  integer slot_idx;
+  integer ctx_tmo;
+  integer level_idx;
+  integer ctx_ctl;
+  integer ctx_dat;
+
+  // Error record
+  function [RREC_W-1:0] walk_error;
+    input [CAUSE_W-1:0] cause;
+    begin
+      walk_error = {RREC_W{1'b0}};
+      walk_error[RREC_STATUS_LSB+:STATUS_W] = STATUS_ERROR;
+      walk_error[RREC_FCAUSE_LSB+:CAUSE_W] = cause;
+    end
+  endfunction
+
+  // Index of a one-hot vector
+  function [WCTX_W-1:0] walk_index;
+    input [NUM_WALKERS-1:0] onehot;
+    integer n;
+    begin
+      walk_index = {WCTX_W{1'b0}};
+      for (n = 0; n < NUM_WALKERS; n = n + 1) begin
+        if (onehot[n]) walk_index = walk_index | n[WCTX_W-1:0];
+      end
+    end
+  endfunction
+
+  // Request fields of each context
+  reg [SLICE_ID_W-1:0] w_slice[0:NUM_WALKERS-1];
+  reg [MSHR_ID_W-1:0] w_mshr[0:NUM_WALKERS-1];
+  reg [PN_W-1:0] w_vpn[0:NUM_WALKERS-1];
+  reg [ACC_W-1:0] w_acc[0:NUM_WALKERS-1];
+  reg w_user[0:NUM_WALKERS-1];
+  reg [CORE_W-1:0] w_core[0:NUM_WALKERS-1];
+  reg [MODE_W-1:0] w_mode[0:NUM_WALKERS-1];
+  reg [VMID_W-1:0] w_vmid[0:NUM_WALKERS-1];
+  reg [TAGID_W-1:0] w_tagid[0:NUM_WALKERS-1];
+  reg [PN_W-1:0] w_s1root[0:NUM_WALKERS-1];
+  reg [PN_W-1:0] w_s2root[0:NUM_WALKERS-1];
+
+  // Control state of each context
+  reg [PH_W-1:0] w_phase[0:NUM_WALKERS-1];
+  reg [NUM_WALKERS-1:0] w_stale;
+  reg [NUM_WALKERS-1:0] w_nocache;
+  reg [CSR_TIMEOUT_W-1:0] w_timer[0:NUM_WALKERS-1];
+  reg [3:0] w_ga_need[0:NUM_WALKERS-1];
+  reg [NUM_WALKERS-1:0] w_dneed;
+  reg [NSLOT-1:0] w_af_need[0:NUM_WALKERS-1];
+  reg [NSLOT-1:0] w_s2r_fill[0:NUM_WALKERS-1];
+  reg [NSLOT-1:0] w_s2wcf_v[0:NUM_WALKERS-1];
+  reg [NUM_WALKERS-1:0] w_s1f_v;
+  reg [NUM_WALKERS-1:0] w_ras_v;
+
+  // Attempt data of each context
+  reg [1:0] w_ev[0:NUM_WALKERS-1];
+  reg [DATA_W-1:0] w_data[0:NUM_WALKERS-1];
+  reg w_poison[0:NUM_WALKERS-1];
+  reg w_rd_stage2[0:NUM_WALKERS-1];
+  reg [PA_W-1:0] w_rd_addr[0:NUM_WALKERS-1];
+  reg [1:0] w_glevel[0:NUM_WALKERS-1];
+  reg [PN_W-1:0] w_gtbl_ipa[0:NUM_WALKERS-1];
+  reg [PN_W-1:0] w_gtbl_pa[0:NUM_WALKERS-1];
+  reg w_accw[0:NUM_WALKERS-1];
+  reg w_accu[0:NUM_WALKERS-1];
+  reg w_accnx[0:NUM_WALKERS-1];
+  reg [SIG_W-1:0] w_sig[0:NUM_WALKERS-1];
+  reg w_s2blk[0:NUM_WALKERS-1];
+  reg [2:0] w_s2tgt[0:NUM_WALKERS-1];
+  reg [PN_W-1:0] w_s2ipa[0:NUM_WALKERS-1];
+  reg [1:0] w_s2level[0:NUM_WALKERS-1];
+  reg [1:0] w_gleaf_level[0:NUM_WALKERS-1];
+  reg [SIZE_W-1:0] w_gleaf_size[0:NUM_WALKERS-1];
+  reg w_gleaf_w[0:NUM_WALKERS-1];
+  reg w_gleaf_x[0:NUM_WALKERS-1];
+  reg w_gleaf_u[0:NUM_WALKERS-1];
+  reg [MT_W-1:0] w_gleaf_mt[0:NUM_WALKERS-1];
+  reg w_gleaf_g[0:NUM_WALKERS-1];
+  reg w_gleaf_d[0:NUM_WALKERS-1];
+  reg [4*PA_W-1:0] w_gd_addr[0:NUM_WALKERS-1];
+  reg [4*DESC_W-1:0] w_gd_val[0:NUM_WALKERS-1];
+  reg [4*PN_W-1:0] w_gt_ipa[0:NUM_WALKERS-1];
+  reg [NSLOT*3-1:0] w_s2r_perm[0:NUM_WALKERS-1];
+  reg [NSLOT*SIZE_W-1:0] w_s2r_size[0:NUM_WALKERS-1];
+  reg [NSLOT-1:0] w_s2r_known[0:NUM_WALKERS-1];
+  reg [NSLOT*PN_W-1:0] w_s2r_ipa[0:NUM_WALKERS-1];
+  reg [NSLOT*PN_W-1:0] w_s2r_ppn[0:NUM_WALKERS-1];
+  reg [NSLOT*MT_W-1:0] w_s2r_mt[0:NUM_WALKERS-1];
+  reg [NSLOT*PA_W-1:0] w_af_addr[0:NUM_WALKERS-1];
+  reg [NSLOT*DESC_W-1:0] w_af_val[0:NUM_WALKERS-1];
+  reg [NSLOT*2-1:0] w_s2wcf_level[0:NUM_WALKERS-1];
+  reg [NSLOT*PN_W-1:0] w_s2wcf_pa[0:NUM_WALKERS-1];
+  reg [S1R_W_TOTAL-1:0] w_s1f_data[0:NUM_WALKERS-1];
+  reg [RREC_W-1:0] w_rec[0:NUM_WALKERS-1];
+  reg [RAS_CLASS_W-1:0] w_ras_class[0:NUM_WALKERS-1];
+  reg [PA_W-1:0] w_ras_addr[0:NUM_WALKERS-1];
+  reg [ITEM_W-1:0] w_ad_item[0:NUM_WALKERS-1];
+  reg [PA_W-1:0] w_ad_addr[0:NUM_WALKERS-1];
+
+  // Shared registers
+  reg walk_en;
+  reg s1lk_v_q;
+  reg [WCTX_W-1:0] s1lk_ctx_q;
+  reg [PWC_LAT-1:0] s1p_v;
+  reg [PWC_LAT*WCTX_W-1:0] s1p_ctx;
+  reg s2lk_v_q;
+  reg [WCTX_W-1:0] s2lk_ctx_q;
+  reg [PWC_LAT-1:0] s2p_v;
+  reg [PWC_LAT*WCTX_W-1:0] s2p_ctx;
+  reg rd_v_q;
+  reg [WCTX_W-1:0] rd_ctx_q;
+  reg [PA_W-1:0] rd_addr_q;
+  reg ad_v_q;
+  reg [WCTX_W-1:0] ad_ctx_q;
+  reg [PA_W-1:0] ad_addr_q;
+  reg [DESC_W-1:0] ad_expect_q;
+  reg [DESC_W-1:0] ad_set_q;
+  reg ad_host_q;
+  reg eng_v_q;
+  reg [WCTX_W-1:0] eng_ctx_q;
+
+  // Phase decode
+  reg [NUM_WALKERS-1:0] ph_idle;
+  reg [NUM_WALKERS-1:0] ph_s1lk;
+  reg [NUM_WALKERS-1:0] ph_s2lk;
+  reg [NUM_WALKERS-1:0] ph_rdreq;
+  reg [NUM_WALKERS-1:0] ph_step;
+  reg [NUM_WALKERS-1:0] ph_adreq;
+  reg [NUM_WALKERS-1:0] ph_done;
+  reg [NUM_WALKERS-1:0] ph_fill;
+  reg [NUM_WALKERS-1:0] upd_any;
+  reg [NUM_WALKERS-1:0] rec_error;
+  reg [NUM_WALKERS-1:0] stale_hit;
+  reg [1:0] w_ad_off[0:NUM_WALKERS-1];
+
+  always @* begin
+    for (ctx_dec = 0; ctx_dec < NUM_WALKERS; ctx_dec = ctx_dec + 1) begin
+      ph_idle[ctx_dec] = (w_phase[ctx_dec] == PH_IDLE);
+      ph_s1lk[ctx_dec] = (w_phase[ctx_dec] == PH_S1LK);
+      ph_s2lk[ctx_dec] = (w_phase[ctx_dec] == PH_S2LK);
+      ph_rdreq[ctx_dec] = (w_phase[ctx_dec] == PH_RDREQ);
+      ph_step[ctx_dec] = (w_phase[ctx_dec] == PH_STEP);
+      ph_adreq[ctx_dec] = (w_phase[ctx_dec] == PH_ADREQ);
+      ph_done[ctx_dec] = (w_phase[ctx_dec] == PH_DONE);
+      ph_fill[ctx_dec] = (w_phase[ctx_dec] == PH_FILL);
+      w_ad_off[ctx_dec] = w_ad_item[ctx_dec][1:0] - ITEM_A0[1:0];
+      upd_any[ctx_dec] = (|w_af_need[ctx_dec]) || (|w_ga_need[ctx_dec]) || w_dneed[ctx_dec];
+      rec_error[ctx_dec] = (w_rec[ctx_dec][RREC_STATUS_LSB+:STATUS_W] == STATUS_ERROR);
+      stale_hit[ctx_dec] = sdn_bc_valid && !ph_idle[ctx_dec] && pst_inv_stales_walk(
+          sdn_bc_desc, w_mode[ctx_dec], w_vmid[ctx_dec], w_tagid[ctx_dec], w_vpn[ctx_dec]);
+    end
+  end
+
+  // Accept walk requests, one per cycle
+  wire [NUM_SLICES-1:0] wreq_grant;
+  wire wreq_any;
+  wire walk_free = |ph_idle;
+  wire wreq_fire = walk_en && walk_free && wreq_any;
+  reg [NUM_WALKERS-1:0] alloc_onehot;
+  reg [WREQ_W-1:0] alloc_req;
+  reg [SLICE_ID_W-1:0] alloc_slice;
+
+  pst_walk_arb #(
+      .N(NUM_SLICES)
+  ) u_wreq_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(wreq_valid),
+      .accept(wreq_fire),
+      .grant(wreq_grant),
+      .any(wreq_any)
+  );
+
+  assign wreq_ready = (walk_en && walk_free) ? wreq_grant : {NUM_SLICES{1'b0}};
+
+  always @* begin
+    alloc_onehot = ph_idle & (~ph_idle + {{(NUM_WALKERS - 1) {1'b0}}, 1'b1});
+    alloc_req = {WREQ_W{1'b0}};
+    alloc_slice = {SLICE_ID_W{1'b0}};
+    for (slice_sel = 0; slice_sel < NUM_SLICES; slice_sel = slice_sel + 1) begin
+      if (wreq_grant[slice_sel]) begin
+        alloc_req   = alloc_req | wreq[slice_sel*WREQ_W+:WREQ_W];
+        alloc_slice = alloc_slice | slice_sel[SLICE_ID_W-1:0];
+      end
+    end
+  end
+
+  wire [CTX_W-1:0] alloc_ctx = alloc_req[MREQ_CTX_LSB+:CTX_W];
+
+  // Stage-1 walk-cache lookups
+  wire [NUM_WALKERS-1:0] s1lk_grant;
+  wire s1lk_any;
+  wire [WCTX_W-1:0] s1lk_sel = walk_index(s1lk_grant);
+
+  pst_walk_arb #(
+      .N(NUM_WALKERS)
+  ) u_s1lk_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(ph_s1lk),
+      .accept(1'b1),
+      .grant(s1lk_grant),
+      .any(s1lk_any)
+  );
+
+  // Stage-2 lookups
+  wire [NUM_WALKERS-1:0] s2lk_grant;
+  wire s2lk_any;
+  wire [WCTX_W-1:0] s2lk_sel = walk_index(s2lk_grant);
+
+  pst_walk_arb #(
+      .N(NUM_WALKERS)
+  ) u_s2lk_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(ph_s2lk),
+      .accept(1'b1),
+      .grant(s2lk_grant),
+      .any(s2lk_any)
+  );
+
+  // Memory reads
+  wire rd_load = !rd_v_q || rd_ready;
+  wire [NUM_WALKERS-1:0] rd_grant;
+  wire rd_any;
+  wire [WCTX_W-1:0] rd_sel = walk_index(rd_grant);
+  wire rd_fire = rd_load && rd_any;
+
+  pst_walk_arb #(
+      .N(NUM_WALKERS)
+  ) u_rd_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(ph_rdreq),
+      .accept(rd_load),
+      .grant(rd_grant),
+      .any(rd_any)
+  );
+
+  // Step engine slots
+  wire [NUM_WALKERS-1:0] eng_grant;
+  wire eng_any;
+  wire [WCTX_W-1:0] eng_sel = walk_index(eng_grant);
+
+  pst_walk_arb #(
+      .N(NUM_WALKERS)
+  ) u_eng_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(ph_step),
+      .accept(1'b1),
+      .grant(eng_grant),
+      .any(eng_any)
+  );
+
+  // Update hand-over
+  wire ad_load = !ad_v_q || ad_ready;
+  wire [NUM_WALKERS-1:0] ad_grant;
+  wire ad_any;
+  wire [WCTX_W-1:0] ad_sel = walk_index(ad_grant);
+  wire ad_fire = ad_load && ad_any;
+
+  pst_walk_arb #(
+      .N(NUM_WALKERS)
+  ) u_ad_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(ph_adreq & upd_any & ~w_stale),
+      .accept(ad_load),
+      .grant(ad_grant),
+      .any(ad_any)
+  );
+
+  // Pick the next update of the granted context
+  reg [ITEM_W-1:0] ad_item;
+  reg [PA_W-1:0] ad_item_addr;
+  reg [DESC_W-1:0] ad_item_expect;
+  reg [DESC_W-1:0] ad_item_set;
+  reg ad_item_host;
+  reg [1:0] ad_leaf_level;
+  wire [1:0] ad_item_lvl = ad_item[1:0] - ITEM_A0[1:0];
+
+  always @* begin
+    ad_item = ITEM_D;
+    ad_leaf_level = w_gleaf_level[ad_sel];
+    for (item_idx = NSLOT + 3; item_idx >= NSLOT; item_idx = item_idx - 1) begin
+      if (w_ga_need[ad_sel][item_idx-NSLOT]) ad_item = item_idx[ITEM_W-1:0];
+    end
+    for (item_idx = NSLOT - 1; item_idx >= 0; item_idx = item_idx - 1) begin
+      if (w_af_need[ad_sel][item_idx]) ad_item = item_idx[ITEM_W-1:0];
+    end
+    ad_item_host = 1'b0;
+    ad_item_set = 64'd1 << GD_D;
+    ad_item_addr = w_gd_addr[ad_sel][ad_leaf_level*PA_W+:PA_W];
+    ad_item_expect = w_gd_val[ad_sel][ad_leaf_level*DESC_W+:DESC_W];
+    if (ad_item < NSLOT[ITEM_W-1:0]) begin
+      ad_item_host = 1'b1;
+      ad_item_set = 64'd1 << HD_AF;
+      ad_item_addr = w_af_addr[ad_sel][ad_item*PA_W+:PA_W];
+      ad_item_expect = w_af_val[ad_sel][ad_item*DESC_W+:DESC_W];
+    end else if (ad_item != ITEM_D) begin
+      ad_item_set = 64'd1 << GD_A;
+      ad_item_addr = w_gd_addr[ad_sel][ad_item_lvl*PA_W+:PA_W];
+      ad_item_expect = w_gd_val[ad_sel][ad_item_lvl*DESC_W+:DESC_W];
+    end
+  end
+
+  // Results to the slices
+  // The grant sees this cycle's broadcast match, so no walk leaves in the
+  // cycle that its descriptor arrives.
+  reg [NUM_WALKERS-1:0] done_req;
+
+  always @* begin
+    for (ctx_done = 0; ctx_done < NUM_WALKERS; ctx_done = ctx_done + 1) begin
+      done_req[ctx_done] = ph_done[ctx_done] && (rec_error[ctx_done] || (!w_stale[ctx_done] && !stale_hit[ctx_done]));
+    end
+  end
+
+  wire [NUM_WALKERS-1:0] done_grant;
+  wire done_any;
+  wire [WCTX_W-1:0] done_sel = walk_index(done_grant);
+
+  pst_walk_arb #(
+      .N(NUM_WALKERS)
+  ) u_done_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(done_req),
+      .accept(1'b1),
+      .grant(done_grant),
+      .any(done_any)
+  );
+
+  // Walk-cache fills
+  reg [NUM_WALKERS-1:0] s1f_req;
+  reg [NUM_WALKERS-1:0] s2wcf_req;
+  reg [NUM_WALKERS-1:0] ntf_req;
+
+  always @* begin
+    for (ctx_fill = 0; ctx_fill < NUM_WALKERS; ctx_fill = ctx_fill + 1) begin
+      s1f_req[ctx_fill]   = ph_fill[ctx_fill] && !w_stale[ctx_fill] && !stale_hit[ctx_fill] && w_s1f_v[ctx_fill];
+      s2wcf_req[ctx_fill] = ph_fill[ctx_fill] && !w_stale[ctx_fill] && !stale_hit[ctx_fill] && (|w_s2wcf_v[ctx_fill]);
+      ntf_req[ctx_fill]   = ph_fill[ctx_fill] && !w_stale[ctx_fill] && !stale_hit[ctx_fill] && (|w_s2r_fill[ctx_fill]);
+    end
+  end
+
+  wire [NUM_WALKERS-1:0] s1f_grant;
+  wire s1f_any;
+  wire [WCTX_W-1:0] s1f_sel = walk_index(s1f_grant);
+  wire [NUM_WALKERS-1:0] s2wcf_grant;
+  wire s2wcf_any;
+  wire [WCTX_W-1:0] s2wcf_sel = walk_index(s2wcf_grant);
+  wire [NUM_WALKERS-1:0] ntf_grant;
+  wire ntf_any;
+  wire [WCTX_W-1:0] ntf_sel = walk_index(ntf_grant);
+
+  pst_walk_arb #(
+      .N(NUM_WALKERS)
+  ) u_s1f_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(s1f_req),
+      .accept(1'b1),
+      .grant(s1f_grant),
+      .any(s1f_any)
+  );
+
+  pst_walk_arb #(
+      .N(NUM_WALKERS)
+  ) u_s2wcf_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(s2wcf_req),
+      .accept(1'b1),
+      .grant(s2wcf_grant),
+      .any(s2wcf_any)
+  );
+
+  pst_walk_arb #(
+      .N(NUM_WALKERS)
+  ) u_ntf_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(ntf_req),
+      .accept(1'b1),
+      .grant(ntf_grant),
+      .any(ntf_any)
+  );
+
+  // Lowest pending slot of the granted contexts
+  reg [2:0] s2wcf_slot;
+  reg [2:0] ntf_slot;
+
+  always @* begin
+    s2wcf_slot = 3'd0;
+    ntf_slot   = 3'd0;
+    for (slot_idx = NSLOT - 1; slot_idx >= 0; slot_idx = slot_idx - 1) begin
+      if (w_s2wcf_v[s2wcf_sel][slot_idx]) s2wcf_slot = slot_idx[2:0];
+      if (w_s2r_fill[ntf_sel][slot_idx]) ntf_slot = slot_idx[2:0];
+    end
+  end
+
+  // Walk timeout, one expiry per cycle
+  reg [NUM_WALKERS-1:0] tmo_req;
+  reg [NUM_WALKERS-1:0] tmo_onehot;
+
+  always @* begin
+    for (ctx_tmo = 0; ctx_tmo < NUM_WALKERS; ctx_tmo = ctx_tmo + 1) begin
+      tmo_req[ctx_tmo] = (csr_walk_timeout != {CSR_TIMEOUT_W{1'b0}}) &&
+          (w_timer[ctx_tmo] >= csr_walk_timeout) &&
+          (((w_phase[ctx_tmo] == PH_RDWAIT) && !(rd_v_q && rd_ctx_q == ctx_tmo[WCTX_W-1:0]) &&
+            !(rd_rsp_valid && rd_rsp_ctx == ctx_tmo[WCTX_W-1:0])) ||
+           ((w_phase[ctx_tmo] == PH_ADWAIT) && !(ad_v_q && ad_ctx_q == ctx_tmo[WCTX_W-1:0]) &&
+            !(ad_rsp_valid && ad_rsp_ctx == ctx_tmo[WCTX_W-1:0])));
+    end
+    tmo_onehot = tmo_req & (~tmo_req + {{(NUM_WALKERS - 1) {1'b0}}, 1'b1});
+  end
+
+  wire [WCTX_W-1:0] tmo_sel = walk_index(tmo_onehot);
+  assign cancel_valid = |tmo_req;
+  assign cancel_ctx   = tmo_sel;
+
+  // Step engine, on the context granted in the previous cycle
+  wire [PH_W-1:0] nx_phase;
+  wire nx_restart;
+  wire nx_rd_stage2;
+  wire [PA_W-1:0] nx_rd_addr;
+  wire [1:0] nx_glevel;
+  wire [PN_W-1:0] nx_gtbl_ipa;
+  wire [PN_W-1:0] nx_gtbl_pa;
+  wire nx_accw;
+  wire nx_accu;
+  wire nx_accnx;
+  wire [SIG_W-1:0] nx_sig;
+  wire nx_s2blk;
+  wire [2:0] nx_s2tgt;
+  wire [PN_W-1:0] nx_s2ipa;
+  wire [1:0] nx_s2level;
+  wire nx_gleaf_we;
+  wire [1:0] nx_gleaf_level;
+  wire [SIZE_W-1:0] nx_gleaf_size;
+  wire nx_gleaf_w;
+  wire nx_gleaf_x;
+  wire nx_gleaf_u;
+  wire [MT_W-1:0] nx_gleaf_mt;
+  wire nx_gleaf_g;
+  wire nx_gleaf_d;
+  wire gd_we;
+  wire [1:0] gd_idx;
+  wire [PA_W-1:0] gd_addr;
+  wire [DESC_W-1:0] gd_val;
+  wire gd_aneed;
+  wire [PN_W-1:0] gd_tipa;
+  wire dneed_we;
+  wire dneed_val;
+  wire s2r_we;
+  wire [2:0] s2r_idx;
+  wire [2:0] s2r_perm;
+  wire [SIZE_W-1:0] s2r_size;
+  wire s2r_known;
+  wire s2r_fill;
+  wire [PN_W-1:0] s2r_ipa;
+  wire [PN_W-1:0] s2r_ppn;
+  wire [MT_W-1:0] s2r_mt;
+  wire af_we;
+  wire [2:0] af_idx;
+  wire af_need;
+  wire [PA_W-1:0] af_addr;
+  wire [DESC_W-1:0] af_val;
+  wire s2wcf_we;
+  wire [2:0] s2wcf_idx;
+  wire [1:0] s2wcf_level;
+  wire [PN_W-1:0] s2wcf_pa;
+  wire s1f_we;
+  wire [S1R_W_TOTAL-1:0] s1f_data;
+  wire [RREC_W-1:0] nx_rec;
+  wire nx_ras_valid;
+  wire [RAS_CLASS_W-1:0] nx_ras_class;
+  wire [PA_W-1:0] nx_ras_addr;
+
+  // Stage-2 permission and size of the four table pages
+  reg [3:0] eng_s2r_w;
+  reg [4*SIZE_W-1:0] eng_s2r_size;
+
+  always @* begin
+    for (level_idx = 0; level_idx < 4; level_idx = level_idx + 1) begin
+      eng_s2r_w[level_idx] = w_s2r_perm[eng_ctx_q][level_idx*3+PERM_W_BIT];
+      eng_s2r_size[level_idx*SIZE_W+:SIZE_W] = w_s2r_size[eng_ctx_q][level_idx*SIZE_W+:SIZE_W];
+    end
+  end
+
+  pst_walk_step u_step (
+      .st_ev(w_ev[eng_ctx_q]),
+      .st_data(w_data[eng_ctx_q]),
+      .st_poison(w_poison[eng_ctx_q]),
+      .st_rd_stage2(w_rd_stage2[eng_ctx_q]),
+      .st_rd_addr(w_rd_addr[eng_ctx_q]),
+      .st_mode(w_mode[eng_ctx_q]),
+      .st_vpn(w_vpn[eng_ctx_q]),
+      .st_acc(w_acc[eng_ctx_q]),
+      .st_user(w_user[eng_ctx_q]),
+      .st_s1root(w_s1root[eng_ctx_q]),
+      .st_s2root(w_s2root[eng_ctx_q]),
+      .st_nocache(w_nocache[eng_ctx_q]),
+      .st_glevel(w_glevel[eng_ctx_q]),
+      .st_gtbl_ipa(w_gtbl_ipa[eng_ctx_q]),
+      .st_gtbl_pa(w_gtbl_pa[eng_ctx_q]),
+      .st_accw(w_accw[eng_ctx_q]),
+      .st_accu(w_accu[eng_ctx_q]),
+      .st_accnx(w_accnx[eng_ctx_q]),
+      .st_sig(w_sig[eng_ctx_q]),
+      .st_s2blk(w_s2blk[eng_ctx_q]),
+      .st_s2tgt(w_s2tgt[eng_ctx_q]),
+      .st_s2ipa(w_s2ipa[eng_ctx_q]),
+      .st_s2level(w_s2level[eng_ctx_q]),
+      .st_gleaf_level(w_gleaf_level[eng_ctx_q]),
+      .st_gleaf_size(w_gleaf_size[eng_ctx_q]),
+      .st_gleaf_w(w_gleaf_w[eng_ctx_q]),
+      .st_gleaf_x(w_gleaf_x[eng_ctx_q]),
+      .st_gleaf_u(w_gleaf_u[eng_ctx_q]),
+      .st_gleaf_mt(w_gleaf_mt[eng_ctx_q]),
+      .st_gleaf_g(w_gleaf_g[eng_ctx_q]),
+      .st_gleaf_d(w_gleaf_d[eng_ctx_q]),
+      .st_ga_need(w_ga_need[eng_ctx_q]),
+      .st_dneed(w_dneed[eng_ctx_q]),
+      .st_gt_ipa(w_gt_ipa[eng_ctx_q]),
+      .st_s2r_w(eng_s2r_w),
+      .st_s2r_known(w_s2r_known[eng_ctx_q][3:0]),
+      .st_s2r_size(eng_s2r_size),
+      .nx_phase(nx_phase),
+      .nx_restart(nx_restart),
+      .nx_rd_stage2(nx_rd_stage2),
+      .nx_rd_addr(nx_rd_addr),
+      .nx_glevel(nx_glevel),
+      .nx_gtbl_ipa(nx_gtbl_ipa),
+      .nx_gtbl_pa(nx_gtbl_pa),
+      .nx_accw(nx_accw),
+      .nx_accu(nx_accu),
+      .nx_accnx(nx_accnx),
+      .nx_sig(nx_sig),
+      .nx_s2blk(nx_s2blk),
+      .nx_s2tgt(nx_s2tgt),
+      .nx_s2ipa(nx_s2ipa),
+      .nx_s2level(nx_s2level),
+      .nx_gleaf_we(nx_gleaf_we),
+      .nx_gleaf_level(nx_gleaf_level),
+      .nx_gleaf_size(nx_gleaf_size),
+      .nx_gleaf_w(nx_gleaf_w),
+      .nx_gleaf_x(nx_gleaf_x),
+      .nx_gleaf_u(nx_gleaf_u),
+      .nx_gleaf_mt(nx_gleaf_mt),
+      .nx_gleaf_g(nx_gleaf_g),
+      .nx_gleaf_d(nx_gleaf_d),
+      .gd_we(gd_we),
+      .gd_idx(gd_idx),
+      .gd_addr(gd_addr),
+      .gd_val(gd_val),
+      .gd_aneed(gd_aneed),
+      .gd_tipa(gd_tipa),
+      .dneed_we(dneed_we),
+      .dneed_val(dneed_val),
+      .s2r_we(s2r_we),
+      .s2r_idx(s2r_idx),
+      .s2r_perm(s2r_perm),
+      .s2r_size(s2r_size),
+      .s2r_known(s2r_known),
+      .s2r_fill(s2r_fill),
+      .s2r_ipa(s2r_ipa),
+      .s2r_ppn(s2r_ppn),
+      .s2r_mt(s2r_mt),
+      .af_we(af_we),
+      .af_idx(af_idx),
+      .af_need(af_need),
+      .af_addr(af_addr),
+      .af_val(af_val),
+      .s2wcf_we(s2wcf_we),
+      .s2wcf_idx(s2wcf_idx),
+      .s2wcf_level(s2wcf_level),
+      .s2wcf_pa(s2wcf_pa),
+      .s1f_we(s1f_we),
+      .s1f_data(s1f_data),
+      .nx_rec(nx_rec),
+      .nx_ras_valid(nx_ras_valid),
+      .nx_ras_class(nx_ras_class),
+      .nx_ras_addr(nx_ras_addr)
+  );
+
+  // Lookup response owners
+  wire s1_rsp_v = s1p_v[PWC_LAT-1];
+  wire [WCTX_W-1:0] s1_rsp_ctx = s1p_ctx[(PWC_LAT-1)*WCTX_W+:WCTX_W];
+  wire s2_rsp_v = s2p_v[PWC_LAT-1];
+  wire [WCTX_W-1:0] s2_rsp_ctx = s2p_ctx[(PWC_LAT-1)*WCTX_W+:WCTX_W];
+
+  // Context control state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (ctx_ctl = 0; ctx_ctl < NUM_WALKERS; ctx_ctl = ctx_ctl + 1) begin
+        w_phase[ctx_ctl] <= PH_IDLE;
+        w_timer[ctx_ctl] <= {CSR_TIMEOUT_W{1'b0}};
+        w_ga_need[ctx_ctl] <= 4'd0;
+        w_af_need[ctx_ctl] <= {NSLOT{1'b0}};
+        w_s2r_fill[ctx_ctl] <= {NSLOT{1'b0}};
+        w_s2wcf_v[ctx_ctl] <= {NSLOT{1'b0}};
+      end
+      w_stale   <= {NUM_WALKERS{1'b0}};
+      w_nocache <= {NUM_WALKERS{1'b0}};
+      w_dneed   <= {NUM_WALKERS{1'b0}};
+      w_s1f_v   <= {NUM_WALKERS{1'b0}};
+      w_ras_v   <= {NUM_WALKERS{1'b0}};
+    end else begin
+      for (ctx_ctl = 0; ctx_ctl < NUM_WALKERS; ctx_ctl = ctx_ctl + 1) begin
+        // Count the walk time
+        if (!ph_idle[ctx_ctl] && !ph_fill[ctx_ctl] && (w_timer[ctx_ctl] != {CSR_TIMEOUT_W{1'b1}})) begin
+          w_timer[ctx_ctl] <= w_timer[ctx_ctl] + 1'b1;
+        end
+
+        case (w_phase[ctx_ctl])
+          PH_IDLE: begin
+            if (wreq_fire && alloc_onehot[ctx_ctl]) begin
+              w_phase[ctx_ctl] <= PH_S1LK;
+              w_timer[ctx_ctl] <= {CSR_TIMEOUT_W{1'b0}};
+              w_nocache[ctx_ctl] <= 1'b0;
+              w_ga_need[ctx_ctl] <= 4'd0;
+              w_dneed[ctx_ctl] <= 1'b0;
+              w_af_need[ctx_ctl] <= {NSLOT{1'b0}};
+              w_s2r_fill[ctx_ctl] <= {NSLOT{1'b0}};
+              w_s2wcf_v[ctx_ctl] <= {NSLOT{1'b0}};
+              w_s1f_v[ctx_ctl] <= 1'b0;
+              w_ras_v[ctx_ctl] <= 1'b0;
+            end
+          end
+          PH_S1LK: if (s1lk_grant[ctx_ctl]) w_phase[ctx_ctl] <= PH_S1WAIT;
+          PH_S1WAIT: if (s1_rsp_v && s1_rsp_ctx == ctx_ctl[WCTX_W-1:0]) w_phase[ctx_ctl] <= PH_STEP;
+          PH_S2LK: if (s2lk_grant[ctx_ctl]) w_phase[ctx_ctl] <= PH_S2WAIT;
+          PH_S2WAIT: if (s2_rsp_v && s2_rsp_ctx == ctx_ctl[WCTX_W-1:0]) w_phase[ctx_ctl] <= PH_STEP;
+          PH_RDREQ: if (rd_fire && rd_grant[ctx_ctl]) w_phase[ctx_ctl] <= PH_RDWAIT;
+          PH_RDWAIT: begin
+            if (rd_rsp_valid && rd_rsp_ctx == ctx_ctl[WCTX_W-1:0]) begin
+              w_phase[ctx_ctl] <= PH_STEP;
+            end else if (tmo_onehot[ctx_ctl]) begin
+              w_phase[ctx_ctl] <= PH_DONE;
+              w_ras_v[ctx_ctl] <= 1'b1;
+            end
+          end
+          PH_STEP: if (eng_grant[ctx_ctl]) w_phase[ctx_ctl] <= PH_STEPPING;
+          PH_STEPPING: begin
+            if (eng_v_q && eng_ctx_q == ctx_ctl[WCTX_W-1:0]) begin
+              if (nx_restart) begin
+                w_phase[ctx_ctl] <= PH_S1LK;
+                w_nocache[ctx_ctl] <= 1'b1;
+                w_ga_need[ctx_ctl] <= 4'd0;
+                w_dneed[ctx_ctl] <= 1'b0;
+                w_af_need[ctx_ctl] <= {NSLOT{1'b0}};
+                w_s2r_fill[ctx_ctl] <= {NSLOT{1'b0}};
+                w_s2wcf_v[ctx_ctl] <= {NSLOT{1'b0}};
+                w_s1f_v[ctx_ctl] <= 1'b0;
+              end else begin
+                w_phase[ctx_ctl] <= nx_phase;
+                w_ras_v[ctx_ctl] <= nx_ras_valid;
+                if (gd_we) w_ga_need[ctx_ctl][gd_idx] <= gd_aneed;
+                if (dneed_we) w_dneed[ctx_ctl] <= dneed_val;
+                if (af_we) w_af_need[ctx_ctl][af_idx] <= af_need;
+                if (s2r_we) w_s2r_fill[ctx_ctl][s2r_idx] <= s2r_fill;
+                if (s2wcf_we) w_s2wcf_v[ctx_ctl][s2wcf_idx] <= 1'b1;
+                if (s1f_we) w_s1f_v[ctx_ctl] <= 1'b1;
+              end
+            end
+          end
+          PH_ADREQ: begin
+            if (w_stale[ctx_ctl]) begin
+              w_phase[ctx_ctl] <= PH_S1LK;
+              w_timer[ctx_ctl] <= {CSR_TIMEOUT_W{1'b0}};
+              w_ga_need[ctx_ctl] <= 4'd0;
+              w_dneed[ctx_ctl] <= 1'b0;
+              w_af_need[ctx_ctl] <= {NSLOT{1'b0}};
+              w_s2r_fill[ctx_ctl] <= {NSLOT{1'b0}};
+              w_s2wcf_v[ctx_ctl] <= {NSLOT{1'b0}};
+              w_s1f_v[ctx_ctl] <= 1'b0;
+            end else if (!upd_any[ctx_ctl]) begin
+              w_phase[ctx_ctl] <= PH_DONE;
+            end else if (ad_fire && ad_grant[ctx_ctl]) begin
+              w_phase[ctx_ctl] <= PH_ADWAIT;
+            end
+          end
+          PH_ADWAIT: begin
+            if (ad_rsp_valid && ad_rsp_ctx == ctx_ctl[WCTX_W-1:0]) begin
+              case (ad_rsp_status)
+                AD_ST_DONE: begin
+                  w_phase[ctx_ctl] <= PH_ADREQ;
+                  if (w_ad_item[ctx_ctl] < NSLOT[ITEM_W-1:0]) begin
+                    w_af_need[ctx_ctl][w_ad_item[ctx_ctl][2:0]] <= 1'b0;
+                  end else if (w_ad_item[ctx_ctl] == ITEM_D) begin
+                    w_dneed[ctx_ctl] <= 1'b0;
+                  end else begin
+                    w_ga_need[ctx_ctl][w_ad_off[ctx_ctl]] <= 1'b0;
+                  end
+                end
+                AD_ST_CHANGED, AD_ST_ABORTED: begin
+                  w_phase[ctx_ctl] <= PH_S1LK;
+                  if (ad_rsp_status == AD_ST_ABORTED) w_timer[ctx_ctl] <= {CSR_TIMEOUT_W{1'b0}};
+                  w_ga_need[ctx_ctl] <= 4'd0;
+                  w_dneed[ctx_ctl] <= 1'b0;
+                  w_af_need[ctx_ctl] <= {NSLOT{1'b0}};
+                  w_s2r_fill[ctx_ctl] <= {NSLOT{1'b0}};
+                  w_s2wcf_v[ctx_ctl] <= {NSLOT{1'b0}};
+                  w_s1f_v[ctx_ctl] <= 1'b0;
+                end
+                default: begin
+                  w_phase[ctx_ctl] <= PH_DONE;
+                  w_ras_v[ctx_ctl] <= 1'b1;
+                end
+              endcase
+            end else if (tmo_onehot[ctx_ctl]) begin
+              w_phase[ctx_ctl] <= PH_DONE;
+              w_ras_v[ctx_ctl] <= 1'b1;
+            end
+          end
+          PH_DONE: begin
+            if (w_stale[ctx_ctl] && !rec_error[ctx_ctl]) begin
+              w_phase[ctx_ctl] <= PH_S1LK;
+              w_timer[ctx_ctl] <= {CSR_TIMEOUT_W{1'b0}};
+              w_ga_need[ctx_ctl] <= 4'd0;
+              w_dneed[ctx_ctl] <= 1'b0;
+              w_af_need[ctx_ctl] <= {NSLOT{1'b0}};
+              w_s2r_fill[ctx_ctl] <= {NSLOT{1'b0}};
+              w_s2wcf_v[ctx_ctl] <= {NSLOT{1'b0}};
+              w_s1f_v[ctx_ctl] <= 1'b0;
+            end else if (done_grant[ctx_ctl]) begin
+              w_phase[ctx_ctl] <= (w_rec[ctx_ctl][RREC_STATUS_LSB+:STATUS_W] == STATUS_OK) ? PH_FILL : PH_IDLE;
+              w_ras_v[ctx_ctl] <= 1'b0;
+            end
+          end
+          PH_FILL: begin
+            if (w_stale[ctx_ctl] || stale_hit[ctx_ctl]) begin
+              w_phase[ctx_ctl] <= PH_IDLE;
+              w_s1f_v[ctx_ctl] <= 1'b0;
+              w_s2wcf_v[ctx_ctl] <= {NSLOT{1'b0}};
+              w_s2r_fill[ctx_ctl] <= {NSLOT{1'b0}};
+            end else begin
+              if (s1f_grant[ctx_ctl]) w_s1f_v[ctx_ctl] <= 1'b0;
+              if (s2wcf_grant[ctx_ctl]) w_s2wcf_v[ctx_ctl][s2wcf_slot] <= 1'b0;
+              if (ntf_grant[ctx_ctl]) w_s2r_fill[ctx_ctl][ntf_slot] <= 1'b0;
+              if (!(w_s1f_v[ctx_ctl] && !s1f_grant[ctx_ctl]) &&
+                  !((w_s2wcf_v[ctx_ctl] & ~({{(NSLOT - 1) {1'b0}}, s2wcf_grant[ctx_ctl]} << s2wcf_slot)) !=
+                    {NSLOT{1'b0}}) &&
+                  !((w_s2r_fill[ctx_ctl] & ~({{(NSLOT - 1) {1'b0}}, ntf_grant[ctx_ctl]} << ntf_slot)) !=
+                    {NSLOT{1'b0}})) begin
+                w_phase[ctx_ctl] <= PH_IDLE;
+              end
+            end
+          end
+          default: w_phase[ctx_ctl] <= PH_IDLE;
+        endcase
+
+        // Mark stale walks
+        // A descriptor that meets a restart still marks the walk, which costs at
+        // most one more restart.
+        if (stale_hit[ctx_ctl]) begin
+          w_stale[ctx_ctl] <= 1'b1;
+        end else if (ph_idle[ctx_ctl] || (ph_adreq[ctx_ctl] && w_stale[ctx_ctl]) ||
+                     (ph_done[ctx_ctl] && w_stale[ctx_ctl] && !rec_error[ctx_ctl]) ||
+                     (w_phase[ctx_ctl] == PH_ADWAIT && ad_rsp_valid &&
+                      ad_rsp_ctx == ctx_ctl[WCTX_W-1:0] && ad_rsp_status == AD_ST_ABORTED) ||
+                     (ph_fill[ctx_ctl] && w_stale[ctx_ctl])) begin
+          w_stale[ctx_ctl] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Context data
+  always @(posedge clk) begin
+    for (ctx_dat = 0; ctx_dat < NUM_WALKERS; ctx_dat = ctx_dat + 1) begin
+      // Take a new walk
+      if (ph_idle[ctx_dat] && wreq_fire && alloc_onehot[ctx_dat]) begin
+        w_slice[ctx_dat] <= alloc_slice;
+        w_mshr[ctx_dat] <= alloc_req[MREQ_MQID_LSB+:MSHR_ID_W];
+        w_vpn[ctx_dat] <= alloc_req[MREQ_VPN_LSB+:PN_W];
+        w_acc[ctx_dat] <= alloc_req[MREQ_ACC_LSB+:ACC_W];
+        w_user[ctx_dat] <= alloc_req[MREQ_USER_LSB];
+        w_core[ctx_dat] <= alloc_req[MREQ_CORE_LSB+:CORE_W];
+        w_mode[ctx_dat] <= alloc_ctx[CTX_MODE_LSB+:MODE_W];
+        w_vmid[ctx_dat] <= alloc_ctx[CTX_VMID_LSB+:VMID_W];
+        w_tagid[ctx_dat] <= alloc_ctx[CTX_TAGID_LSB+:TAGID_W];
+        w_s1root[ctx_dat] <= alloc_ctx[CTX_S1ROOT_LSB+:PN_W];
+        w_s2root[ctx_dat] <= alloc_ctx[CTX_S2ROOT_LSB+:PN_W];
+      end
+
+      // Capture lookup and read responses
+      if (w_phase[ctx_dat] == PH_S1WAIT && s1_rsp_v && s1_rsp_ctx == ctx_dat[WCTX_W-1:0]) begin
+        w_ev[ctx_dat]   <= EV_S1;
+        w_data[ctx_dat] <= s1_rsp;
+      end
+      if (w_phase[ctx_dat] == PH_S2WAIT && s2_rsp_v && s2_rsp_ctx == ctx_dat[WCTX_W-1:0]) begin
+        w_ev[ctx_dat]   <= EV_S2;
+        w_data[ctx_dat] <= {{(DATA_W - S2R_W_TOTAL) {1'b0}}, s2_rsp};
+      end
+      if (w_phase[ctx_dat] == PH_RDWAIT && rd_rsp_valid && rd_rsp_ctx == ctx_dat[WCTX_W-1:0]) begin
+        w_ev[ctx_dat] <= EV_RD;
+        w_data[ctx_dat] <= {{(DATA_W - DESC_W) {1'b0}}, rd_rsp_data};
+        w_poison[ctx_dat] <= rd_rsp_poison;
+      end
+
+      // Write back the step
+      if (eng_v_q && eng_ctx_q == ctx_dat[WCTX_W-1:0] && w_phase[ctx_dat] == PH_STEPPING) begin
+        w_rd_stage2[ctx_dat] <= nx_rd_stage2;
+        w_rd_addr[ctx_dat] <= nx_rd_addr;
+        w_glevel[ctx_dat] <= nx_glevel;
+        w_gtbl_ipa[ctx_dat] <= nx_gtbl_ipa;
+        w_gtbl_pa[ctx_dat] <= nx_gtbl_pa;
+        w_accw[ctx_dat] <= nx_accw;
+        w_accu[ctx_dat] <= nx_accu;
+        w_accnx[ctx_dat] <= nx_accnx;
+        w_sig[ctx_dat] <= nx_sig;
+        w_s2blk[ctx_dat] <= nx_s2blk;
+        w_s2tgt[ctx_dat] <= nx_s2tgt;
+        w_s2ipa[ctx_dat] <= nx_s2ipa;
+        w_s2level[ctx_dat] <= nx_s2level;
+        w_rec[ctx_dat] <= nx_rec;
+        w_ras_class[ctx_dat] <= nx_ras_class;
+        w_ras_addr[ctx_dat] <= nx_ras_addr;
+        if (nx_gleaf_we) begin
+          w_gleaf_level[ctx_dat] <= nx_gleaf_level;
+          w_gleaf_size[ctx_dat] <= nx_gleaf_size;
+          w_gleaf_w[ctx_dat] <= nx_gleaf_w;
+          w_gleaf_x[ctx_dat] <= nx_gleaf_x;
+          w_gleaf_u[ctx_dat] <= nx_gleaf_u;
+          w_gleaf_mt[ctx_dat] <= nx_gleaf_mt;
+          w_gleaf_g[ctx_dat] <= nx_gleaf_g;
+          w_gleaf_d[ctx_dat] <= nx_gleaf_d;
+        end
+        if (gd_we) begin
+          w_gd_addr[ctx_dat][gd_idx*PA_W+:PA_W] <= gd_addr;
+          w_gd_val[ctx_dat][gd_idx*DESC_W+:DESC_W] <= gd_val;
+          w_gt_ipa[ctx_dat][gd_idx*PN_W+:PN_W] <= gd_tipa;
+        end
+        if (s2r_we) begin
+          w_s2r_perm[ctx_dat][s2r_idx*3+:3] <= s2r_perm;
+          w_s2r_size[ctx_dat][s2r_idx*SIZE_W+:SIZE_W] <= s2r_size;
+          w_s2r_known[ctx_dat][s2r_idx] <= s2r_known;
+          w_s2r_ipa[ctx_dat][s2r_idx*PN_W+:PN_W] <= s2r_ipa;
+          w_s2r_ppn[ctx_dat][s2r_idx*PN_W+:PN_W] <= s2r_ppn;
+          w_s2r_mt[ctx_dat][s2r_idx*MT_W+:MT_W] <= s2r_mt;
+        end
+        if (af_we) begin
+          w_af_addr[ctx_dat][af_idx*PA_W+:PA_W] <= af_addr;
+          w_af_val[ctx_dat][af_idx*DESC_W+:DESC_W] <= af_val;
+        end
+        if (s2wcf_we) begin
+          w_s2wcf_level[ctx_dat][s2wcf_idx*2+:2] <= s2wcf_level;
+          w_s2wcf_pa[ctx_dat][s2wcf_idx*PN_W+:PN_W] <= s2wcf_pa;
+        end
+        if (s1f_we) w_s1f_data[ctx_dat] <= s1f_data;
+      end
+
+      // Record the update in flight
+      if (ad_fire && ad_grant[ctx_dat]) begin
+        w_ad_item[ctx_dat] <= ad_item;
+        w_ad_addr[ctx_dat] <= ad_item_addr;
+      end
+
+      // Build error records
+      if (w_phase[ctx_dat] == PH_ADWAIT && ad_rsp_valid && ad_rsp_ctx == ctx_dat[WCTX_W-1:0]) begin
+        w_ras_addr[ctx_dat] <= w_ad_addr[ctx_dat];
+        case (ad_rsp_status)
+          AD_ST_RETRY: begin
+            w_rec[ctx_dat] <= walk_error(CAUSE_RETRY);
+            w_ras_class[ctx_dat] <= RAS_UPDATE;
+          end
+          AD_ST_NO_EXCL: begin
+            w_rec[ctx_dat] <= walk_error(CAUSE_NO_EXCL);
+            w_ras_class[ctx_dat] <= RAS_UPDATE;
+          end
+          AD_ST_POISON: begin
+            w_rec[ctx_dat] <= walk_error(CAUSE_BUS_ERROR);
+            w_ras_class[ctx_dat] <= RAS_POISON;
+          end
+          default: ;
+        endcase
+      end
+      if (tmo_onehot[ctx_dat]) begin
+        w_rec[ctx_dat] <= walk_error(CAUSE_TIMEOUT);
+        w_ras_class[ctx_dat] <= RAS_TIMEOUT;
+        w_ras_addr[ctx_dat] <= {w_vpn[ctx_dat], {PAGE_SHIFT{1'b0}}};
+      end
+    end
+  end
+
+  // Lookup, read, step and update registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_en <= 1'b0;
+      s1lk_v_q <= 1'b0;
+      s1lk_ctx_q <= {WCTX_W{1'b0}};
+      s1p_v <= {PWC_LAT{1'b0}};
+      s1p_ctx <= {(PWC_LAT * WCTX_W) {1'b0}};
+      s2lk_v_q <= 1'b0;
+      s2lk_ctx_q <= {WCTX_W{1'b0}};
+      s2p_v <= {PWC_LAT{1'b0}};
+      s2p_ctx <= {(PWC_LAT * WCTX_W) {1'b0}};
+      rd_v_q <= 1'b0;
+      rd_ctx_q <= {WCTX_W{1'b0}};
+      ad_v_q <= 1'b0;
+      ad_ctx_q <= {WCTX_W{1'b0}};
+      eng_v_q <= 1'b0;
+      eng_ctx_q <= {WCTX_W{1'b0}};
+    end else begin
+      walk_en <= 1'b1;
+
+      // Issue walk-cache lookups and track their answers
+      s1lk_v_q <= s1lk_any;
+      s1lk_ctx_q <= s1lk_sel;
+      s2lk_v_q <= s2lk_any;
+      s2lk_ctx_q <= s2lk_sel;
+      s1p_v <= {s1p_v[PWC_LAT-2:0], s1lk_v_q};
+      s1p_ctx <= {s1p_ctx[(PWC_LAT-1)*WCTX_W-1:0], s1lk_ctx_q};
+      s2p_v <= {s2p_v[PWC_LAT-2:0], s2lk_v_q};
+      s2p_ctx <= {s2p_ctx[(PWC_LAT-1)*WCTX_W-1:0], s2lk_ctx_q};
+
+      // Hold a read until the memory port takes it
+      if (rd_load) begin
+        rd_v_q   <= rd_any;
+        rd_ctx_q <= rd_sel;
+      end
+
+      // Hold an update until the update engine takes it
+      if (ad_load) begin
+        ad_v_q   <= ad_any;
+        ad_ctx_q <= ad_sel;
+      end
+
+      // Grant the step engine
+      eng_v_q   <= eng_any;
+      eng_ctx_q <= eng_sel;
+    end
+  end
+
+  // Lookup, read and update payloads
+  reg [ S1K_W-1:0] s1lk_key_q;
+  reg [VMID_W-1:0] s2lk_vmid_q;
+  reg [  PN_W-1:0] s2lk_ipa_q;
+
+  always @(posedge clk) begin
+    s1lk_key_q[S1F_MODE_LSB+:MODE_W] <= w_mode[s1lk_sel];
+    s1lk_key_q[S1F_VMID_LSB+:VMID_W] <= w_vmid[s1lk_sel];
+    s1lk_key_q[S1F_TAGID_LSB+:TAGID_W] <= w_tagid[s1lk_sel];
+    s1lk_key_q[S1F_ROOT_LSB+:PN_W] <= w_s1root[s1lk_sel];
+    s1lk_key_q[S1F_VPN_LSB+:PN_W] <= w_vpn[s1lk_sel];
+    s2lk_vmid_q <= w_vmid[s2lk_sel];
+    s2lk_ipa_q <= w_s2ipa[s2lk_sel];
+    if (rd_load) rd_addr_q <= w_rd_addr[rd_sel];
+    if (ad_load) begin
+      ad_addr_q   <= ad_item_addr;
+      ad_expect_q <= ad_item_expect;
+      ad_set_q    <= ad_item_set;
+      ad_host_q   <= ad_item_host;
+    end
+  end
+
+  assign s1_lk_valid = s1lk_v_q;
+  assign s1_lk_key = s1lk_key_q;
+  assign s2_lk_valid = s2lk_v_q;
+  assign s2_lk_vmid = s2lk_vmid_q;
+  assign s2_lk_ipa = s2lk_ipa_q;
+  assign rd_valid = rd_v_q;
+  assign rd_ctx = rd_ctx_q;
+  assign rd_addr = rd_addr_q;
+  assign ad_valid = ad_v_q;
+  assign ad_ctx = ad_ctx_q;
+  assign ad_addr = ad_addr_q;
+  assign ad_expect = ad_expect_q;
+  assign ad_set = ad_set_q;
+  assign ad_host = ad_host_q;
+  assign stale = w_stale;
+
+  // Result, fill and epoch registers
+  pst_walk_out #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .done_valid(done_any),
+      .done_slice(w_slice[done_sel]),
+      .done_mshr(w_mshr[done_sel]),
+      .done_rec(w_rec[done_sel]),
+      .done_ras_valid(w_ras_v[done_sel]),
+      .done_ras_class(w_ras_class[done_sel]),
+      .done_core(w_core[done_sel]),
+      .done_ras_addr(w_ras_addr[done_sel]),
+      .s1f_valid(s1f_any),
+      .s1f_mode(w_mode[s1f_sel]),
+      .s1f_vmid(w_vmid[s1f_sel]),
+      .s1f_tagid(w_tagid[s1f_sel]),
+      .s1f_root(w_s1root[s1f_sel]),
+      .s1f_vpn(w_vpn[s1f_sel]),
+      .s1f_data(w_s1f_data[s1f_sel]),
+      .s2wcf_valid(s2wcf_any),
+      .s2wcf_vmid(w_vmid[s2wcf_sel]),
+      .s2wcf_ipa(w_s2r_ipa[s2wcf_sel][s2wcf_slot*PN_W+:PN_W]),
+      .s2wcf_level(w_s2wcf_level[s2wcf_sel][s2wcf_slot*2+:2]),
+      .s2wcf_pa(w_s2wcf_pa[s2wcf_sel][s2wcf_slot*PN_W+:PN_W]),
+      .ntf_valid(ntf_any),
+      .ntf_vmid(w_vmid[ntf_sel]),
+      .ntf_ipa(w_s2r_ipa[ntf_sel][ntf_slot*PN_W+:PN_W]),
+      .ntf_ppn(w_s2r_ppn[ntf_sel][ntf_slot*PN_W+:PN_W]),
+      .ntf_size(w_s2r_size[ntf_sel][ntf_slot*SIZE_W+:SIZE_W]),
+      .ntf_perm(w_s2r_perm[ntf_sel][ntf_slot*3+:3]),
+      .ntf_mt(w_s2r_mt[ntf_sel][ntf_slot*MT_W+:MT_W]),
+      .sdn_bc_valid(sdn_bc_valid),
+      .sdn_bc_epoch(sdn_bc_epoch),
+      .sdn_bc_last(sdn_bc_last),
+      .wrsp_valid(wrsp_valid),
+      .wrsp_mshr(wrsp_mshr),
+      .wrsp_rec(wrsp_rec),
+      .ras_valid(ras_valid),
+      .ras_event(ras_event),
+      .s1_fill_valid(s1_fill_valid),
+      .s1_fill(s1_fill),
+      .s1_fill_epoch(s1_fill_epoch),
+      .s2wc_fill_valid(s2wc_fill_valid),
+      .s2wc_fill(s2wc_fill),
+      .s2wc_fill_epoch(s2wc_fill_epoch),
+      .ntlb_fill_valid(ntlb_fill_valid),
+      .ntlb_fill(ntlb_fill),
+      .ntlb_fill_epoch(ntlb_fill_epoch),
+      .inv_ack(inv_ack),
+      .old_fill(old_fill)
+  );
+
+endmodule
