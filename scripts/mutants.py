@@ -2,6 +2,7 @@
 """Mutation table: draw one-line RTL faults and run each against its test."""
 
 import argparse
+import concurrent.futures
 import hashlib
 import os
 import re
@@ -422,22 +423,29 @@ def run(args):
 
     # Check each named test passes unmutated, or its kills mean nothing
     baseline = {}
-    for name in sorted({row["test"] for row in rows}):
+    names = sorted({row["test"] for row in rows})
+    for name in names:
         if name not in tests:
             baseline[name] = "no-test"
             log("baseline %s: no such test" % name)
-            continue
-        baseline[name] = run_test(root, tests[name], None, build, args.timeout)
-        log("baseline %s: %s" % (name, baseline[name]))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {name: pool.submit(run_test, root, tests[name], None, build, args.timeout)
+                   for name in names if name in tests}
+        for name, future in futures.items():
+            baseline[name] = future.result()
+            log("baseline %s: %s" % (name, baseline[name]))
 
     counts = {}
     results = []
-    for row in rows:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_test, root, tests[row["test"]], row, build, args.timeout)
+                   if baseline[row["test"]] == "passed" else None for row in rows]
+    for row, future in zip(rows, futures):
         name = row["test"]
-        if baseline[name] != "passed":
+        if future is None:
             status = "baseline-" + baseline[name]
         else:
-            outcome = run_test(root, tests[name], row, build, args.timeout)
+            outcome = future.result()
             status = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
         counts[status] = counts.get(status, 0) + 1
         results.append((row["id"], row["file"], row["line"], row["operator"], name, status))
@@ -471,6 +479,8 @@ def main():
     run_parser.add_argument("--rows", help="only these row ids, comma separated")
     run_parser.add_argument("--table", default=TABLE)
     run_parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per run in seconds")
+    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
+                            help="mutants built and run at once")
 
     args = parser.parse_args()
     if args.command == "draw":

@@ -20,7 +20,7 @@ while read -r name tbdir top params plusargs; do
   case "$name" in ''|'#'*) continue ;; esac
   [ -n "$filter" ] && [[ "$name" != *"$filter"* ]] && continue
   key="$tbdir:$top:$params"
-  obj="$build/${tbdir//\//_}_${params//[^A-Za-z0-9]/_}"
+  obj="$build/${tbdir//\//_}_${top}_${params//[^A-Za-z0-9]/_}"
   if [ -z "${built[$key]:-}" ]; then
     echo "== build $tbdir ($params)"
     gparams=""

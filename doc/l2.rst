@@ -1,0 +1,341 @@
+Crossbar and L2 slices
+======================
+
+The L1 misses of every core reach the shared L2 TLB through ``pst_xbar``. The
+crossbar sends each miss to one of ``NUM_SLICES`` slices (``pst_l2slice``)
+and carries every answer back to the TLB that asked. A slice looks the miss up
+in its own 1,024 entries, answers a hit directly and sends a miss to the
+walker through its MSHRs. Each slice is also a shootdown agent and runs its
+own parity scrub.
+
+Crossbar
+--------
+
+Request path
+~~~~~~~~~~~~
+
+The crossbar picks the slice of a miss by an XOR fold of its 36-bit VPN into
+``log2(NUM_SLICES)`` bits. With four slices, bit 0 of the slice number is the
+XOR of the even VPN bits and bit 1 the XOR of the odd ones. Each slice has a
+round-robin arbiter over the ``2*NUM_CORES`` TLBs that want it, and the
+winner's ``l1_mreq_ready`` is raised in the same cycle. A request is taken
+only while the crossbar holds one of the slice's ``SLICE_INQ_DEPTH`` input
+credits. The slice returns a credit with ``sreq_credit`` each time it removes
+a request from its input queue. The request reaches the slice one cycle after
+it was taken, as a registered ``sreq_valid`` pulse.
+
+Return path
+~~~~~~~~~~~
+
+Each slice has ``XBAR_RET_CREDITS`` return slots in the crossbar. A slice
+announces a return with ``ret_pre_valid`` and gives the record with
+``ret_valid`` one cycle later. The oldest waiting return of each slice
+competes for its destination TLB, and each TLB picks one slice per cycle by
+round robin. A return announced in cycle ``c`` into an empty slot queue can
+win in the same cycle, so the TLB sees ``notice_valid`` in ``c+1`` and
+``fill_valid`` with the record in ``c+2``. A cancelled return (``ret_valid``
+low after the notice) gives a notice without a fill. The slot is freed when
+the fill is loaded, and ``ret_credit`` pulses in the cycle of ``fill_valid``.
+
+``old_fill`` is high while a slot or a fill register holds a translation
+whose epoch differs from ``sdn_epoch``.
+
+L2 slice
+--------
+
+Array
+~~~~~
+
+A slice has 128 sets and eight ways, and every way is one ``pst_sram_1p``
+instance. Each page size has its own ways and its own set index, so one read
+probes all three sizes at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ways
+     - Page size
+     - Set index
+   * - 0 to 5
+     - 4 KiB
+     - VPN bits 6:0
+   * - 6
+     - 2 MiB
+     - VPN bits 15:9
+   * - 7
+     - 1 GiB
+     - VPN bits 24:18
+
+The parameter ``WAYS_4K`` sets the number of 4 KiB ways. Only its default of
+6 has been built and tested. Valid bits are flops, two per entry (``l2_valid_a_q`` and
+``l2_valid_b_q``). An entry is valid only when both are set, and a pair that
+disagrees is treated as a corrupt entry. Reset and a slice flush clear every
+pair in one cycle. The 4 KiB ways are replaced by tree PLRU after any invalid
+way of the set has been used.
+
+An entry is a 150-bit word. The whole word is covered by one even parity bit,
+so every single-bit flip is detected.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 1:0
+     - Mode
+   * - 17:2
+     - VMID
+   * - 29:18
+     - Tag ID (PCID or ASID)
+   * - 65:30
+     - Stage-1 root page
+   * - 66
+     - Global
+   * - 102:67
+     - VPN, aligned to the entry's size
+   * - 138:103
+     - Page number of the combined page
+   * - 142:139
+     - Permissions {user, execute, write, read}
+   * - 145:143
+     - Memory type
+   * - 146
+     - Guest dirty bit at fill
+   * - 148:147
+     - Guest page size
+   * - 149
+     - Parity
+
+A lookup hits an entry when the mode, the VMID and the VPN at the entry's
+size are equal, and either the entry is global or the tag ID and the stage-1
+root are equal too. The stage-2 root is not part of the tag.
+
+Pipeline
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - S0
+     - Pick one operation, drive every way's RAM address, sample the valid
+       pairs
+   * - S1
+     - RAM read
+   * - S2
+     - Tag compare, parity and valid-pair check, filter check, permission
+       check, hit select, ``ret_pre_valid``, valid-bit clears
+   * - S3
+     - ``ret_valid`` and the record, MSHR allocation or merge, RAS event
+
+S0 serves, from highest priority: an invalidation probe, a fill, a parked
+miss, a new lookup from the input queue, a sweep or scrub read. While a sweep
+or a scrub is pending, one S0 slot in eight goes to it whatever else waits,
+and the first of these slots is the cycle after a filter is installed. A
+filter's 128 sets are therefore read within 1,024 cycles under any lookup
+load. A fill is prepared one cycle ahead of its S0 slot, and at most one
+fill is written every other cycle. No fill is written in a cycle that carries
+a broadcast descriptor or in the cycle after it.
+
+Without contention, a request that arrives with ``sreq_valid`` in cycle 3
+enters S0 in cycle 4 and, on a hit, raises ``ret_pre_valid`` in cycle 6. The
+crossbar then gives the notice in cycle 7 and the fill in cycle 8.
+
+At S2 an entry counts as valid only if its pair was set when the set was read
+and is still set. A hit that fails the request's permission check (fetch
+needs X, load needs R, store needs W and the dirty bit, a user access needs
+U) is a miss, and the entry is cleared so that the walk's result replaces it.
+When several ways hit, the lowest one is used.
+
+A lookup reserves a return credit in S0 and uses it in S2, so a hit is never
+late. While a walk result waits to be forwarded, one credit is kept free for
+it.
+
+Misses
+~~~~~~
+
+A miss merges into the MSHR whose key is equal (the whole context record,
+roots included, and the 4 KiB VPN) or allocates a new one. The requester is
+recorded as a waiter. A miss that finds no MSHR free is parked and sent
+through the pipeline again once an MSHR is free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Count
+     - Note
+   * - MSHRs
+     - 8
+     - One walk each, ``wreq`` carries the MSHR ID in the miss-queue ID field
+   * - Waiters
+     - 16
+     - Shared by all MSHRs
+   * - Parked misses
+     - 4
+     - Full request kept
+
+A new lookup is taken from the input queue only when a waiter is free for it
+and for every lookup already in S1 to S3, and a parked slot is free for every
+new lookup in flight. Hits continue while walks are outstanding.
+
+A walk result is accepted for MSHR ``m`` only while ``m`` waits for it. A
+translation is checked against the slice's epoch with ``pst_epoch_accept``.
+A dropped translation sends the walk again. An accepted translation is
+forwarded to every waiter, one return per cycle, and is written into the
+array unless it is splintered (guest size larger than the combined size). The
+write checks the epoch rule again, because a broadcast can arrive between the
+walk result and the write. A fault or an error goes only to the waiters
+whose access type and privilege equal those of the walk. The MSHR then walks
+again for the first remaining waiter. Every accepted request gets exactly one
+return.
+
+Shootdown
+~~~~~~~~~
+
+The slice takes the batch's epoch at ``sdn_bc_first``.
+
+Guest INVLPG and host by-VA descriptors are queued as probes. A probe reads
+the three sets of its page through the pipeline and clears, at S2, every
+valid entry that ``pst_inv_covers_tlb`` covers.
+
+Every other defined type installs one of four filters at once. A filter turns
+every S2 hit that it covers into a miss and makes the background sweep read
+all 128 sets, clearing covered entries. The filter stays active for three
+cycles after its last set is cleared, so that no lookup that read a set just
+before its clear passes S2 unchecked. A descriptor that finds no free filter
+clears every valid pair of the slice in its broadcast cycle and retires every
+filter the same way. Types 8 to 15 have no effect.
+
+``inv_ack`` pulses once per batch, in the cycle after the slice finds that the
+last descriptor has arrived and that every probe of the batch has cleared its
+sets. Lookups that enter S0 from the cycle of ``inv_ack`` on carry the batch's
+epoch. A lookup carries the epoch that was
+complete when it read the array, so a hit read before a probe cleared its
+entry carries the older epoch.
+
+``old_fill`` is high while a lookup in S1 or S2, the S3 return, or an MSHR
+holding a translation carries an epoch different from the slice's epoch.
+
+Parity and scrub
+~~~~~~~~~~~~~~~~
+
+Every read checks the parity of every valid entry and the agreement of every
+valid pair it touches. A corrupt entry is cleared at S2, never hits, and is
+refetched by the walk that follows. The scrub reads one set every
+``csr_scrub_interval`` cycles while ``csr_scrub_en`` is set, through the
+sweep hardware, so every entry is checked within 128 intervals.
+
+A read that finds corrupt entries raises one ``RAS_L2_PARITY`` event, whatever
+the number of corrupt entries in it. The event's core is the requesting core
+for a lookup and zero otherwise. Its address holds the set in bits 6:0, the
+way in bits 9:7 and ``SLICE_ID`` in bits 17:10, for the first corrupt way.
+
+Fault injection
+---------------
+
+A testbench can corrupt the arrays by hierarchical reference from a slice
+instance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Content
+   * - ``g_way[w].u_ram.mem[set]``
+     - Entry word of way ``w`` (behavioural RAM model)
+   * - ``l2_valid_a_q[w][set]``, ``l2_valid_b_q[w][set]``
+     - Valid pair of an entry
+   * - ``l2_plru_q[set]``
+     - PLRU tree of a set
+
+Flip one bit per entry between reads of it. Two flips in one word cancel in
+the parity and are not detected.
+
+RAM wrapper
+-----------
+
+``pst_sram_1p`` is a one-port RAM with parameters ``DEPTH`` and ``WIDTH``.
+When ``ce`` is high, ``we`` high writes ``wdata`` and ``we`` low reads, with
+``rdata`` valid in the next cycle and held until the next read. There is no
+write mask. ``syn/pst_sram_1p_asap7.v`` is the same module for layout. It
+splits the word into ``fakeram7_128x64`` macros (three per way for the
+150-bit entry, 24 per slice) and supports ``DEPTH`` 128 only.
+
+Verification
+------------
+
+The testbenches are in ``dv/unit/l2slice`` and ``dv/unit/xbar``. The slice
+testbench drives requests from 16 TLBs, models the crossbar's credits, a
+behavioural walker and the shootdown unit, and keeps its own page tables. A
+broadcast edits the tables for every entry that its descriptors cover in the
+same cycle. Every returned translation that the requester's epoch rule would
+accept must equal the current table entry. Every fault must reach only
+requests of the walk's access type and privilege, and every walk result must
+reach only requests of its own key. The checkers ``pst_l2slice_sva`` and
+``pst_xbar_sva`` are bound in both testbenches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``l2slice_random``
+     - Random lookups of six contexts (two sharing PCID 0 with different
+       roots), walks with faults and bus errors, splintered pages, batches of
+       every invalidation type
+   * - ``l2slice_merge``
+     - Two cores merged in one MSHR with different access types, a store
+       fault kept from the load, a load result given to the store
+   * - ``l2slice_align``
+     - A lookup aligned with a by-VA broadcast from 4 cycles before to 4
+       after, and a walk result aligned from 2 cycles before to 7 after with a
+       by-VA broadcast and with a slice flush while every filter is busy
+   * - ``l2slice_sweep``
+     - A lookup offered every cycle with six back-to-back PCID flushes, every filter
+       retired within 1,024 cycles
+   * - ``l2slice_parity``
+     - Flipped entries and valid bits found by the scrub, one event per set,
+       flipped page numbers under hitting lookups never returned
+   * - ``l2slice_reset``
+     - Reset three times in mid-traffic, a request in the first cycle after
+       reset
+   * - ``l2sys_random``, ``l2sys_light``, ``l2sys_layout_random``
+     - The crossbar and every slice together with a behavioural walker,
+       exactly one correct fill per miss, L2-hit fill latency
+   * - ``xbar_random``, ``xbar_reset``, ``xbar_light``
+     - Hash, credits, round robin, notice and fill pairing, cancelled
+       notices, exactly one fill per miss, ``old_fill``, reset in
+       mid-traffic, uncontended latency
+   * - ``xbar_layout_random``, ``xbar_layout_reset``
+     - The same with two cores and two slices
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measured by ``make test``
+     - Result
+     - Test
+   * - Slice hit, ``sreq_valid`` to ``ret_pre_valid``
+     - 3 cycles
+     - ``l2slice_random``
+   * - L2 hit, miss taken by the crossbar to ``fill_valid``
+     - 6 cycles (cycle 2 to cycle 8)
+     - ``l2sys_light``
+   * - Crossbar, ``ret_pre_valid`` to ``notice_valid``, uncontended
+     - 1 cycle
+     - ``xbar_light``
+   * - Longest filter life with a lookup offered every cycle (74% of S0
+       slots were lookups)
+     - 506 cycles (bound 1,024)
+     - ``l2slice_sweep``
+
+Limitations
+-----------
+
+A corrupt entry that is never read again stays until the scrub reaches it.
+Parity detects single-bit flips only. The same page can be held in two 4 KiB
+ways when a second walk for it completes before the first entry is seen, and
+the lower way then wins. A parked miss can wait behind newer misses that take
+each freed MSHR first, although parked misses have priority in S0.

@@ -1,0 +1,1215 @@
+// L2 slice testbench
+
+module tb_l2slice;
+
+  `include "pst_defs.vh"
+  `include "pst_inv_match.vh"
+
+  localparam NUM_TLBS = 16;
+  localparam NUM_MQ = 8;
+  localparam NUM_CTX = 6;
+  localparam NUM_VPN = 48;
+  localparam MAX_CYCLES = 200000;
+  localparam REQ_TIMEOUT = 20000;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // DUT ports
+  reg sreq_valid;
+  reg [SREQ_W-1:0] sreq;
+  wire sreq_credit;
+  wire ret_pre_valid;
+  wire [TLB_ID_W-1:0] ret_pre_dest;
+  wire [MQ_ID_W-1:0] ret_pre_mqid;
+  wire ret_valid;
+  wire [TLB_ID_W-1:0] ret_dest;
+  wire [MQ_ID_W-1:0] ret_mqid;
+  wire [RREC_W-1:0] ret_rec;
+  reg ret_credit;
+  wire wreq_valid;
+  reg wreq_ready;
+  wire [WREQ_W-1:0] wreq;
+  reg wrsp_valid;
+  reg [MSHR_ID_W-1:0] wrsp_mshr;
+  reg [RREC_W-1:0] wrsp_rec;
+  reg sdn_bc_valid;
+  reg [INVD_W-1:0] sdn_bc_desc;
+  reg [EPOCH_W-1:0] sdn_bc_epoch;
+  reg sdn_bc_first;
+  reg sdn_bc_last;
+  reg sdn_bc_single;
+  wire inv_ack;
+  wire old_fill;
+  reg csr_scrub_en;
+  reg [CSR_SCRUB_W-1:0] csr_scrub_interval;
+  wire ras_valid;
+  wire [RASE_W-1:0] ras_event;
+
+  pst_l2slice #(
+      .SLICE_ID (0),
+      .NUM_CORES(8)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sreq_valid(sreq_valid),
+      .sreq(sreq),
+      .sreq_credit(sreq_credit),
+      .ret_pre_valid(ret_pre_valid),
+      .ret_pre_dest(ret_pre_dest),
+      .ret_pre_mqid(ret_pre_mqid),
+      .ret_valid(ret_valid),
+      .ret_dest(ret_dest),
+      .ret_mqid(ret_mqid),
+      .ret_rec(ret_rec),
+      .ret_credit(ret_credit),
+      .wreq_valid(wreq_valid),
+      .wreq_ready(wreq_ready),
+      .wreq(wreq),
+      .wrsp_valid(wrsp_valid),
+      .wrsp_mshr(wrsp_mshr),
+      .wrsp_rec(wrsp_rec),
+      .sdn_bc_valid(sdn_bc_valid),
+      .sdn_bc_desc(sdn_bc_desc),
+      .sdn_bc_epoch(sdn_bc_epoch),
+      .sdn_bc_first(sdn_bc_first),
+      .sdn_bc_last(sdn_bc_last),
+      .sdn_bc_single(sdn_bc_single),
+      .inv_ack(inv_ack),
+      .old_fill(old_fill),
+      .csr_scrub_en(csr_scrub_en),
+      .csr_scrub_interval(csr_scrub_interval),
+      .ras_valid(ras_valid),
+      .ras_event(ras_event)
+  );
+
+  // Reference page tables
+
+  typedef struct packed {
+    bit present;
+    bit [1:0] size;
+    bit [1:0] gsize;
+    bit is_global;
+    bit [35:0] ppn;
+    bit [3:0] perm;
+    bit [2:0] mt;
+    bit dirty;
+  } map_t;
+
+  bit [1:0] ctx_mode[NUM_CTX];
+  bit [15:0] ctx_vmid[NUM_CTX];
+  bit [11:0] ctx_tagid[NUM_CTX];
+  bit [35:0] ctx_root[NUM_CTX];
+  bit [35:0] ctx_s2root[NUM_CTX];
+  bit [35:0] vpn_pool[NUM_VPN];
+
+  bit [INVD_W-1:0] hist[$];
+  bit dirty_set[longint unsigned];
+
+  function automatic longint unsigned mix64(longint unsigned z);
+    z = (z ^ (z >> 30)) * 64'hbf58476d1ce4e5b9;
+    z = (z ^ (z >> 27)) * 64'h94d049bb133111eb;
+    return z ^ (z >> 31);
+  endfunction
+
+  function automatic bit [35:0] at_size(bit [35:0] vpn, bit [1:0] size);
+    if (size == SIZE_1G) return {vpn[35:18], 18'd0};
+    if (size == SIZE_2M) return {vpn[35:9], 9'd0};
+    return vpn;
+  endfunction
+
+  // Shape of the guest page, independent of edits
+  function automatic map_t map_shape(bit [1:0] mode, bit [15:0] vmid, bit [35:0] vpn);
+    map_t m;
+    longint unsigned h1 = mix64({46'd0, mode, vmid} ^ ({28'd0, vpn[35:18]} << 20) ^ 64'h1111);
+    longint unsigned h2 = mix64({46'd0, mode, vmid} ^ ({28'd0, vpn[35:9]} << 20) ^ 64'h2222);
+    longint unsigned h3;
+    m = '0;
+    if (h1 % 5 == 0) m.gsize = SIZE_1G;
+    else if (h2 % 3 == 0) m.gsize = SIZE_2M;
+    else m.gsize = SIZE_4K;
+    m.size = m.gsize;
+    // Splinter some nested pages onto smaller host pages
+    h3 = mix64({46'd0, mode, vmid} ^ ({28'd0, at_size(vpn, m.gsize)} << 20) ^ 64'h3333);
+    if (mode == MODE_NESTED && m.gsize != SIZE_4K && h3 % 2 == 0) m.size = m.gsize - 2'd1;
+    m.is_global = (h3 % 7 == 3);
+    return m;
+  endfunction
+
+  function automatic int gen_of(int c, bit glob, bit [35:0] vpn, bit [1:0] gsize);
+    int n = 0;
+    foreach (hist[i]) begin
+      if (pst_inv_covers_tlb(hist[i], ctx_mode[c], ctx_vmid[c], ctx_tagid[c], glob, vpn, gsize))
+        n++;
+    end
+    return n;
+  endfunction
+
+  function automatic longint unsigned page_key(int c, bit glob, bit [35:0] vpn, bit [1:0] gsize,
+                                               int gen);
+    longint unsigned k;
+    k = {46'd0, ctx_mode[c], ctx_vmid[c]} ^ ({28'd0, at_size(vpn, gsize)} << 24);
+    if (!glob) k = k ^ mix64({52'd0, ctx_tagid[c]} ^ ({28'd0, ctx_root[c]} << 12));
+    return mix64(k ^ (64'(gen) << 56) ^ 64'h4444);
+  endfunction
+
+  function automatic map_t map_of(int c, bit [35:0] vpn);
+    map_t m = map_shape(ctx_mode[c], ctx_vmid[c], vpn);
+    int gen = gen_of(c, m.is_global, vpn, m.gsize);
+    longint unsigned k = page_key(c, m.is_global, vpn, m.gsize, gen);
+    longint unsigned hp = mix64(k ^ ({28'd0, at_size(vpn, m.size)}) ^ 64'h5555);
+    m.present = (k % 11 != 0);
+    m.ppn = at_size(hp[35:0], m.size);
+    m.perm = {hp[40], hp[41], hp[42] | hp[43], 1'b1};
+    m.mt = 3'(hp[46:44] % 5);
+    m.dirty = hp[47] || dirty_set.exists(k);
+    return m;
+  endfunction
+
+  function automatic bit perm_ok(bit [3:0] perm, bit dirty, bit [1:0] acc, bit user,
+                                 bit need_dirty);
+    bit ok;
+    case (acc)
+      ACC_FETCH: ok = perm[PERM_X];
+      ACC_STORE: ok = perm[PERM_W_BIT] && (dirty || !need_dirty);
+      default:   ok = perm[PERM_R];
+    endcase
+    if (user && !perm[PERM_U]) ok = 0;
+    return ok;
+  endfunction
+
+  function automatic int find_ctx(bit [CTX_W-1:0] ctx);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (ctx[CTX_MODE_LSB+:MODE_W] == ctx_mode[c] && ctx[CTX_VMID_LSB+:VMID_W] == ctx_vmid[c] &&
+          ctx[CTX_TAGID_LSB+:TAGID_W] == ctx_tagid[c] && ctx[CTX_S1ROOT_LSB+:PN_W] == ctx_root[c])
+        return c;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit [CTX_W-1:0] ctx_word(int c);
+    bit [CTX_W-1:0] x = '0;
+    x[CTX_MODE_LSB+:MODE_W]   = ctx_mode[c];
+    x[CTX_VMID_LSB+:VMID_W]   = ctx_vmid[c];
+    x[CTX_TAGID_LSB+:TAGID_W] = ctx_tagid[c];
+    x[CTX_S1ROOT_LSB+:PN_W]   = ctx_root[c];
+    x[CTX_S2ROOT_LSB+:PN_W]   = ctx_s2root[c];
+    return x;
+  endfunction
+
+  // Test state
+
+  string test_name;
+  int seed;
+  int cycle = 0;
+  int errors = 0;
+
+  // Outstanding requests by TLB and miss-queue ID
+  bit req_open[NUM_TLBS][NUM_MQ];
+  int req_ctx[NUM_TLBS][NUM_MQ];
+  bit [35:0] req_vpn[NUM_TLBS][NUM_MQ];
+  bit [1:0] req_acc[NUM_TLBS][NUM_MQ];
+  bit req_user[NUM_TLBS][NUM_MQ];
+  int req_start[NUM_TLBS][NUM_MQ];
+  int req_sent_at[NUM_TLBS][NUM_MQ];
+  bit req_resend[NUM_TLBS][NUM_MQ];
+
+  // Walks by serial number
+  int walk_ctx[int];
+  bit [35:0] walk_vpn[int];
+  bit [1:0] walk_acc[int];
+  bit walk_user[int];
+  int walk_serial = 1;
+  int last_answer = 0;
+  int answered_at[int];
+  int walk_release = 0;
+
+  typedef struct {
+    int mshr;
+    int serial;
+    int ctx;
+    bit [35:0] vpn;
+    bit [1:0] acc;
+    bit user;
+    int due;
+  } walk_t;
+  walk_t walk_q[$];
+
+  int inq_credit = SLICE_INQ_DEPTH;
+  int ret_owed = 0;
+  int pre_pending = 0;
+  bit pre_seen;
+  bit [TLB_ID_W-1:0] pre_dest;
+  bit [MQ_ID_W-1:0] pre_mqid;
+
+  // Epoch state seen by the requesters and by the walker
+  bit [EPOCH_W-1:0] l1_epoch = 0;
+  bit [EPOCH_W-1:0] walk_epoch = 0;
+  bit l1_last_single = 0;
+  bit [INVD_W-1:0] l1_last_desc = '0;
+
+  // Shootdown driver
+  bit [INVD_W-1:0] bc_list[$];
+  int bc_index;
+  int inv_state = 0;
+  int inv_start;
+  int inv_acks = 0;
+  int inv_batches = 0;
+  int inv_max_latency = 0;
+
+  // Statistics
+  int n_sent = 0;
+  int n_ret = 0;
+  int n_hits = 0;
+  int n_fwd = 0;
+  int n_faults = 0;
+  int n_drops = 0;
+  int n_walks = 0;
+  int n_ras = 0;
+  int n_splinter = 0;
+  int min_hit_latency = 1000;
+
+  // Knobs
+  int p_req = 60;
+  int p_inv_pm = 5;
+  int p_ready = 70;
+  int p_credit = 67;
+  int s0_lookups = 0;
+  int walk_lat_min = 4;
+  int walk_lat_max = 40;
+  int p_error = 2;
+  bit traffic_on = 1;
+  bit inv_on = 1;
+  int fixed_ctx = -1;
+  int fixed_vpn = -1;
+
+  // Sweep measurement
+  int filter_start[4];
+  bit filter_busy[4];
+  int sweep_max = 0;
+  int sweeps_done = 0;
+  int filter_installs = 0;
+  int filter_ends = 0;
+  int filter_max = 0;
+  int hot_vpn[$];
+
+  // Directed-test probes
+  int dir_serial[NUM_TLBS][NUM_MQ];
+  bit [1:0] dir_status[NUM_TLBS][NUM_MQ];
+  bit dir_done[NUM_TLBS][NUM_MQ];
+
+  task automatic fail(string msg);
+    $display("[%0d] ERROR %s", cycle, msg);
+    errors++;
+    if (errors > 10) begin
+      $display("TEST FAILED: too many errors");
+      $finish;
+    end
+  endtask
+
+  // Fault injection by hierarchical reference
+
+  task automatic flip_ram(int way, int set, int bit_index);
+    case (way)
+      0: dut.g_way[0].u_ram.mem[set][bit_index] = ~dut.g_way[0].u_ram.mem[set][bit_index];
+      1: dut.g_way[1].u_ram.mem[set][bit_index] = ~dut.g_way[1].u_ram.mem[set][bit_index];
+      2: dut.g_way[2].u_ram.mem[set][bit_index] = ~dut.g_way[2].u_ram.mem[set][bit_index];
+      3: dut.g_way[3].u_ram.mem[set][bit_index] = ~dut.g_way[3].u_ram.mem[set][bit_index];
+      4: dut.g_way[4].u_ram.mem[set][bit_index] = ~dut.g_way[4].u_ram.mem[set][bit_index];
+      5: dut.g_way[5].u_ram.mem[set][bit_index] = ~dut.g_way[5].u_ram.mem[set][bit_index];
+      6: dut.g_way[6].u_ram.mem[set][bit_index] = ~dut.g_way[6].u_ram.mem[set][bit_index];
+      default: dut.g_way[7].u_ram.mem[set][bit_index] = ~dut.g_way[7].u_ram.mem[set][bit_index];
+    endcase
+  endtask
+
+  function automatic bit entry_valid(int way, int set);
+    return dut.l2_valid_a_q[way][set] && dut.l2_valid_b_q[way][set];
+  endfunction
+
+  // Request builders
+
+  function automatic bit [SREQ_W-1:0] make_req(int tlb, int mq, int c, bit [35:0] vpn,
+                                               bit [1:0] acc, bit user);
+    bit [MREQ_W-1:0] m = '0;
+    m[MREQ_MQID_LSB+:MQ_ID_W] = MQ_ID_W'(mq);
+    m[MREQ_VPN_LSB+:PN_W] = vpn;
+    m[MREQ_ACC_LSB+:ACC_W] = acc;
+    m[MREQ_USER_LSB] = user;
+    m[MREQ_CORE_LSB+:CORE_W] = CORE_W'(tlb / 2);
+    m[MREQ_CTX_LSB+:CTX_W] = ctx_word(c);
+    return {TLB_ID_W'(tlb), m};
+  endfunction
+
+  // Queue of directed requests {tlb, mq, ctx, vpn index, acc, user}
+  typedef struct {
+    int tlb;
+    int mq;
+    int c;
+    bit [35:0] vpn;
+    bit [1:0] acc;
+    bit user;
+  } dreq_t;
+  dreq_t dreq_q[$];
+
+  // Pick a request to send this cycle, or none
+  function automatic bit pick_request(output int tlb, output int mq);
+    // Resends first
+    for (int t = 0; t < NUM_TLBS; t++)
+    for (int q = 0; q < NUM_MQ; q++)
+    if (req_open[t][q] && req_resend[t][q]) begin
+      tlb = t;
+      mq  = q;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // Main clocked process: sample at the edge, drive with NBAs
+
+  bit in_reset = 1;
+  int reset_at[$];
+
+  always @(posedge clk) tick();
+
+  // One clock edge: sample outputs, then drive inputs with NBAs
+  task automatic tick();
+    int t, q, c;
+    bit [35:0] v;
+    bit [1:0] acc;
+    bit user;
+    bit sent;
+
+    cycle++;
+
+    // Defaults
+    sreq_valid <= 1'b0;
+    wrsp_valid <= 1'b0;
+    ret_credit <= 1'b0;
+    sdn_bc_valid <= 1'b0;
+    sdn_bc_first <= 1'b0;
+    sdn_bc_last <= 1'b0;
+    sdn_bc_single <= 1'b0;
+    wreq_ready <= ($urandom % 100) < p_ready;
+
+    if (!in_reset) begin
+      // Credits returned by the slice
+      if (sreq_credit) inq_credit++;
+      if (inq_credit > SLICE_INQ_DEPTH) fail("input credit overflow");
+
+      // Return records, then this cycle's notice
+      if (pre_seen && !ret_valid) fail("notice without a record");
+      if (ret_valid && !pre_seen) fail("record without a notice");
+      if (ret_valid) check_return();
+      pre_seen = 0;
+      if (ret_pre_valid) begin
+        pre_seen = 1;
+        pre_dest = ret_pre_dest;
+        pre_mqid = ret_pre_mqid;
+        ret_owed++;
+      end
+
+      // Give back return credits after a random delay
+      if (ret_owed > 0 && ($urandom % 100) < p_credit) begin
+        ret_credit <= 1'b1;
+        ret_owed--;
+      end
+
+      // Walker: accept requests
+      if (wreq_valid && wreq_ready) accept_walk();
+
+      // Walker: answer one walk whose time has come
+      for (int i = 0; i < walk_q.size(); i++) begin
+        if (walk_q[i].due <= cycle && walk_release <= cycle) begin
+          answer_walk(walk_q[i]);
+          walk_q.delete(i);
+          break;
+        end
+      end
+
+      // Error events
+      if (ras_valid) begin
+        n_ras++;
+        if (ras_event[RASE_CLASS_LSB+:RAS_CLASS_W] != RAS_L2_PARITY) fail("wrong RAS class");
+      end
+
+      // Shootdown driver
+      run_shootdown();
+
+      // Sweep measurement
+      if (dut.l2_lookup_s0) s0_lookups++;
+      for (int f = 0; f < 4; f++) begin
+        if (!filter_busy[f] && dut.u_inv.inv_fst_q[f] == 2'd1) begin
+          filter_busy[f]  = 1;
+          filter_start[f] = cycle;
+          filter_installs++;
+        end else if (filter_busy[f] && dut.u_inv.inv_fst_q[f] != 2'd1) begin
+          filter_busy[f] = 0;
+          filter_ends++;
+          if (cycle - filter_start[f] > filter_max) filter_max = cycle - filter_start[f];
+          if (dut.u_inv.inv_swept_q[f] == 8'd128) begin
+            sweeps_done++;
+            if (cycle - filter_start[f] > sweep_max) sweep_max = cycle - filter_start[f];
+          end
+        end
+      end
+
+      // Send one request if a credit is free
+      sent = 0;
+      if (inq_credit > 0) begin
+        if (pick_request(t, q)) begin
+          sent = 1;
+          req_resend[t][q] = 0;
+        end else if (dreq_q.size() > 0) begin
+          dreq_t d;
+          d = dreq_q.pop_front();
+          t = d.tlb;
+          q = d.mq;
+          if (req_open[t][q]) fail("directed request on a busy ID");
+          req_open[t][q] = 1;
+          req_ctx[t][q] = d.c;
+          req_vpn[t][q] = d.vpn;
+          req_acc[t][q] = d.acc;
+          req_user[t][q] = d.user;
+          req_start[t][q] = cycle;
+          dir_done[t][q] = 0;
+          sent = 1;
+        end else if (traffic_on && ($urandom % 100) < p_req) begin
+          t = $urandom % NUM_TLBS;
+          q = $urandom % NUM_MQ;
+          if (hot_vpn.size() > 0) t = t | 1;
+          if (!req_open[t][q]) begin
+            c = (fixed_ctx >= 0) ? fixed_ctx : $urandom % NUM_CTX;
+            v = vpn_pool[(fixed_vpn>=0)?fixed_vpn : $urandom%NUM_VPN];
+            if (t % 2 == 0) acc = ACC_FETCH;
+            else acc = ($urandom % 3 == 0) ? ACC_STORE : ACC_LOAD;
+            user = ($urandom % 4 == 0);
+            if (hot_vpn.size() > 0) begin
+              v = vpn_pool[hot_vpn[$urandom%hot_vpn.size()]];
+              acc = ACC_LOAD;
+              user = 0;
+            end
+            req_open[t][q] = 1;
+            req_ctx[t][q] = c;
+            req_vpn[t][q] = v;
+            req_acc[t][q] = acc;
+            req_user[t][q] = user;
+            req_start[t][q] = cycle;
+            sent = 1;
+          end
+        end
+      end
+      if (sent) begin
+        sreq_valid <= 1'b1;
+        sreq <= make_req(t, q, req_ctx[t][q], req_vpn[t][q], req_acc[t][q], req_user[t][q]);
+        req_sent_at[t][q] = cycle;
+        inq_credit--;
+        n_sent++;
+      end
+
+      // Watchdog on every open request
+      for (int tt = 0; tt < NUM_TLBS; tt++)
+      for (int qq = 0; qq < NUM_MQ; qq++)
+      if (req_open[tt][qq] && cycle - req_start[tt][qq] > REQ_TIMEOUT) begin
+        $display("TEST FAILED: request %0d/%0d unanswered for %0d cycles", tt, qq, REQ_TIMEOUT);
+        $finish;
+      end
+    end
+
+    if (cycle > MAX_CYCLES) begin
+      $display("TEST FAILED: cycle limit reached");
+      $finish;
+    end
+  endtask
+
+  // Return checker
+
+  task automatic check_return();
+    int t = ret_dest;
+    int q = ret_mqid;
+    int c;
+    bit [35:0] v;
+    map_t m;
+    bit [1:0] status = ret_rec[RREC_STATUS_LSB+:STATUS_W];
+    int serial = int'(ret_rec[RREC_FIPA_LSB+:32]);
+    bit [EPOCH_W-1:0] ep = ret_rec[RREC_EPOCH_LSB+:EPOCH_W];
+    bit covers;
+    bit accept;
+    n_ret++;
+    if (ret_dest != pre_dest || ret_mqid != pre_mqid) fail("record does not match its notice");
+    if (!req_open[t][q]) begin
+      fail($sformatf("return to %0d/%0d with no request", t, q));
+      return;
+    end
+    if (req_resend[t][q]) fail("return to a request waiting to be re-sent");
+    c = req_ctx[t][q];
+    v = req_vpn[t][q];
+    dir_status[t][q] = status;
+    dir_serial[t][q] = serial;
+    dir_done[t][q] = 1;
+
+    // Walk results must come from a walk of this request's key
+    if (serial != 0) begin
+      if (!walk_ctx.exists(serial)) fail("record names an unknown walk");
+      else if (walk_ctx[serial] != c || walk_vpn[serial] != v)
+        fail($sformatf("walk %0d result sent to request of another key", serial));
+    end
+
+    if (status != STATUS_OK) begin
+      n_faults++;
+      if (serial == 0) fail("fault without a walk");
+      else if (walk_acc[serial] != req_acc[t][q] || walk_user[serial] != req_user[t][q])
+        fail("fault delivered to a request of another access type or privilege");
+      req_open[t][q] = 0;
+      return;
+    end
+
+    // Apply the requester's epoch rule
+    covers = pst_inv_covers_tlb(
+        l1_last_desc,
+        ctx_mode[c],
+        ctx_vmid[c],
+        ctx_tagid[c],
+        ret_rec[RREC_GLOBAL_LSB],
+        v,
+        ret_rec[RREC_GSIZE_LSB+:SIZE_W]
+    );
+    accept = pst_epoch_accept(ep, l1_epoch, l1_last_single, covers);
+
+    if (serial == 0) begin
+      n_hits++;
+      // The notice came one cycle before this record
+      if (cycle - 2 - req_sent_at[t][q] < min_hit_latency)
+        min_hit_latency = cycle - 2 - req_sent_at[t][q];
+      if (ret_rec[RREC_GSIZE_LSB+:SIZE_W] != ret_rec[RREC_SIZE_LSB+:SIZE_W])
+        fail("hit on a splintered entry");
+      if (!perm_ok(
+              ret_rec[RREC_PERM_LSB+:PERM_W],
+              ret_rec[RREC_DIRTY_LSB],
+              req_acc[t][q],
+              req_user[t][q],
+              1
+          ))
+        fail("hit returned although the request fails its permission check");
+    end else begin
+      n_fwd++;
+    end
+
+    if (!accept) begin
+      n_drops++;
+      req_resend[t][q] = 1;
+      return;
+    end
+
+    m = map_of(c, v);
+    if (!m.present || m.size != ret_rec[RREC_SIZE_LSB+:SIZE_W] ||
+        m.gsize != ret_rec[RREC_GSIZE_LSB+:SIZE_W] || m.is_global != ret_rec[RREC_GLOBAL_LSB] ||
+        m.ppn != ret_rec[RREC_PPN_LSB+:PN_W] || m.perm != ret_rec[RREC_PERM_LSB+:PERM_W] ||
+        m.mt != ret_rec[RREC_MT_LSB+:MT_W])
+      fail($sformatf(
+           "stale or wrong translation: ctx %0d vpn %h serial %0d epoch %0d (now %0d) ppn %h want %h",
+           c,
+           v,
+           serial,
+           ep,
+           l1_epoch,
+           ret_rec[RREC_PPN_LSB+:PN_W],
+           m.ppn
+           ));
+    req_open[t][q] = 0;
+  endtask
+
+  // Behavioural walker
+
+  task automatic accept_walk();
+    walk_t w;
+    w.mshr = wreq[MREQ_MQID_LSB+:MQ_ID_W];
+    w.ctx = find_ctx(wreq[MREQ_CTX_LSB+:CTX_W]);
+    w.vpn = wreq[MREQ_VPN_LSB+:PN_W];
+    w.acc = wreq[MREQ_ACC_LSB+:ACC_W];
+    w.user = wreq[MREQ_USER_LSB];
+    w.serial = walk_serial++;
+    w.due = cycle + walk_lat_min + ($urandom % (walk_lat_max - walk_lat_min + 1));
+    if (w.ctx < 0) fail("walk request with an unknown context");
+    if (wreq[MREQ_CTX_LSB+CTX_S2ROOT_LSB+:PN_W] != ctx_s2root[w.ctx])
+      fail("walk request lost the stage-2 root");
+    walk_ctx[w.serial]  = w.ctx;
+    walk_vpn[w.serial]  = w.vpn;
+    walk_acc[w.serial]  = w.acc;
+    walk_user[w.serial] = w.user;
+    walk_q.push_back(w);
+    n_walks++;
+  endtask
+
+  task automatic answer_walk(walk_t w);
+    map_t m = map_of(w.ctx, w.vpn);
+    bit [RREC_W-1:0] r = '0;
+    r[RREC_FIPA_LSB+:32] = 32'(w.serial);
+    r[RREC_EPOCH_LSB+:EPOCH_W] = walk_epoch;
+    if (($urandom % 100) < p_error) begin
+      r[RREC_STATUS_LSB+:STATUS_W] = STATUS_ERROR;
+      r[RREC_FCAUSE_LSB+:CAUSE_W]  = CAUSE_BUS_ERROR;
+    end else if (!m.present) begin
+      r[RREC_STATUS_LSB+:STATUS_W] = STATUS_FAULT;
+      r[RREC_FCAUSE_LSB+:CAUSE_W]  = CAUSE_NOT_PRESENT;
+    end else if (!perm_ok(m.perm, 1, w.acc, w.user, 0)) begin
+      r[RREC_STATUS_LSB+:STATUS_W] = STATUS_FAULT;
+      r[RREC_FCAUSE_LSB+:CAUSE_W]  = CAUSE_PERM_READ;
+    end else begin
+      r[RREC_STATUS_LSB+:STATUS_W] = STATUS_OK;
+      r[RREC_SIZE_LSB+:SIZE_W] = m.size;
+      r[RREC_GSIZE_LSB+:SIZE_W] = m.gsize;
+      if (m.gsize != m.size) n_splinter++;
+      r[RREC_GLOBAL_LSB] = m.is_global;
+      r[RREC_PPN_LSB+:PN_W] = m.ppn;
+      r[RREC_PERM_LSB+:PERM_W] = m.perm;
+      r[RREC_MT_LSB+:MT_W] = m.mt;
+      // A store walk sets D in the tables
+      if (w.acc == ACC_STORE) begin
+        dirty_set[page_key(w.ctx, m.is_global, w.vpn, m.gsize,
+                           gen_of(w.ctx, m.is_global, w.vpn, m.gsize))] = 1;
+        r[RREC_DIRTY_LSB] = 1'b1;
+      end else begin
+        r[RREC_DIRTY_LSB] = m.dirty;
+      end
+    end
+    last_answer = cycle;
+    answered_at[w.serial] = cycle;
+    wrsp_valid <= 1'b1;
+    wrsp_mshr  <= MSHR_ID_W'(w.mshr);
+    wrsp_rec   <= r;
+  endtask
+
+  // Shootdown driver: edit the tables and broadcast in the same cycle
+
+  function automatic bit [INVD_W-1:0] random_desc();
+    bit [INVD_W-1:0] d = '0;
+    int c = $urandom % NUM_CTX;
+    int r = $urandom % 20;
+    bit [3:0] ty;
+    if (r < 7) ty = (ctx_mode[c] == MODE_HOST) ? INV_HOST_VA : INV_GUEST_VA;
+    else if (r < 19) ty = 4'($urandom % 8);
+    else ty = 4'(8 + $urandom % 8);
+    d[INVD_TYPE_LSB+:INV_TYPE_W] = ty;
+    d[INVD_PAGE_LSB+:PN_W] = vpn_pool[$urandom%NUM_VPN];
+    d[INVD_TAGID_LSB+:TAGID_W] = ctx_tagid[c];
+    d[INVD_VMID_LSB+:VMID_W] = ctx_vmid[c];
+    return d;
+  endfunction
+
+  // Start a batch from bc_list
+  task automatic start_batch();
+    bc_index  = 0;
+    inv_state = 1;
+  endtask
+
+  task automatic run_shootdown();
+    case (inv_state)
+      0: begin
+        if (inv_on && !old_fill && ($urandom % 1000) < p_inv_pm) begin
+          int n = 1 + (($urandom % 4 == 0) ? $urandom % 3 : 0);
+          bc_list.delete();
+          for (int i = 0; i < n; i++) bc_list.push_back(random_desc());
+          start_batch();
+        end
+      end
+      default: ;
+    endcase
+    if (inv_state == 1) begin
+      bit [INVD_W-1:0] d = bc_list[bc_index];
+      if (bc_index == 0) begin
+        // Edit the tables for the whole batch as its first descriptor leaves
+        foreach (bc_list[i]) hist.push_back(bc_list[i]);
+        l1_epoch = l1_epoch + 1'b1;
+        l1_last_single = (bc_list.size() == 1);
+        l1_last_desc = bc_list[0];
+        inv_start = cycle;
+        inv_batches++;
+      end
+      sdn_bc_valid  <= 1'b1;
+      sdn_bc_desc   <= d;
+      sdn_bc_epoch  <= l1_epoch;
+      sdn_bc_first  <= (bc_index == 0);
+      sdn_bc_last   <= (bc_index == bc_list.size() - 1);
+      sdn_bc_single <= (bc_list.size() == 1);
+      bc_index++;
+      if (bc_index == bc_list.size()) inv_state = 2;
+    end else if (inv_state == 2) begin
+      // The walker takes the new epoch after the last descriptor
+      walk_epoch = l1_epoch;
+      inv_state  = 3;
+    end else if (inv_state == 3) begin
+      if (inv_ack) begin
+        inv_acks++;
+        if (cycle - inv_start > inv_max_latency) inv_max_latency = cycle - inv_start;
+        inv_state = 4;
+      end else if (cycle - inv_start > 2000) begin
+        $display("TEST FAILED: no acknowledgment for a batch after 2000 cycles");
+        $finish;
+      end
+    end else if (inv_state == 4) begin
+      if (inv_ack) fail("second acknowledgment for one batch");
+      inv_state = 0;
+    end
+  endtask
+
+  // Reset handling
+
+  task automatic apply_reset(int cycles);
+    in_reset = 1;
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    // Abandon everything outstanding
+    for (int t = 0; t < NUM_TLBS; t++)
+      for (int q = 0; q < NUM_MQ; q++) begin
+        req_open[t][q]   = 0;
+        req_resend[t][q] = 0;
+      end
+    walk_q.delete();
+    if (inv_state == 1 || inv_state == 2 || inv_state == 3) inv_batches--;
+    inq_credit = SLICE_INQ_DEPTH;
+    ret_owed = 0;
+    pre_seen = 0;
+    l1_epoch = 0;
+    walk_epoch = 0;
+    l1_last_single = 0;
+    l1_last_desc = '0;
+    inv_state = 0;
+    dreq_q.delete();
+    rst_n <= 1'b1;
+    @(posedge clk);
+    in_reset = 0;
+  endtask
+
+  // Wait until nothing is outstanding
+  task automatic drain(int limit);
+    int start = cycle;
+    bit busy;
+    do begin
+      @(posedge clk);
+      busy = (dreq_q.size() != 0) || (walk_q.size() != 0) || inv_state != 0;
+      for (int t = 0; t < NUM_TLBS; t++) for (int q = 0; q < NUM_MQ; q++) busy |= req_open[t][q];
+      if (cycle - start > limit) begin
+        $display("TEST FAILED: drain did not finish in %0d cycles", limit);
+        $finish;
+      end
+    end while (busy);
+  endtask
+
+  // Find a context and VPN whose page satisfies a condition
+  function automatic bit find_key(int want, output int c_out, output int v_out);
+    for (int c = 0; c < NUM_CTX; c++)
+    for (int i = 0; i < NUM_VPN; i++) begin
+      map_t m = map_of(c, vpn_pool[i]);
+      bit   ok = 0;
+      case (want)
+        0: ok = m.present && !m.perm[PERM_W_BIT] && m.perm[PERM_U] && m.size == m.gsize;
+        1: ok = m.present && m.perm[PERM_W_BIT] && m.perm[PERM_U] && !m.dirty && m.size == m.gsize;
+        2:
+        ok = m.present && m.perm[PERM_U] && m.size == SIZE_4K && m.gsize == SIZE_4K && !m.is_global
+               && ctx_mode[c] != MODE_HOST;
+        default: ok = 0;
+      endcase
+      if (ok) begin
+        c_out = c;
+        v_out = i;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  task automatic push_req(int tlb, int mq, int c, bit [35:0] v, bit [1:0] acc, bit user);
+    dreq_t d;
+    d.tlb = tlb;
+    d.mq = mq;
+    d.c = c;
+    d.vpn = v;
+    d.acc = acc;
+    d.user = user;
+    dreq_q.push_back(d);
+  endtask
+
+  // Directed tests
+
+  // Two cores merge in one MSHR with different access types
+  task automatic test_merge();
+    int c, vi;
+    int start;
+    $display("[%0d] merge: store walk faults, merged load walks again", cycle);
+    if (!find_key(0, c, vi)) begin
+      fail("no read-only page in the pool");
+      return;
+    end
+    p_error = 0;
+    walk_lat_min = 60;
+    walk_lat_max = 60;
+    // Core 1 stores, then core 0 loads the same page
+    push_req(3, 1, c, vpn_pool[vi], ACC_STORE, 1);
+    push_req(1, 2, c, vpn_pool[vi], ACC_LOAD, 1);
+    start = n_walks;
+    drain(3000);
+    if (!dir_done[3][1] || dir_status[3][1] != STATUS_FAULT) fail("store did not fault");
+    if (!dir_done[1][2] || dir_status[1][2] != STATUS_OK)
+      fail("merged load did not get a translation");
+    if (dir_serial[3][1] == dir_serial[1][2]) fail("load was answered by the store's walk");
+    if (n_walks - start != 2) fail($sformatf("expected two walks, saw %0d", n_walks - start));
+
+    $display("[%0d] merge: load walk answers a merged store from another core", cycle);
+    if (!find_key(1, c, vi)) begin
+      fail("no writable clean page in the pool");
+      return;
+    end
+    push_req(1, 3, c, vpn_pool[vi], ACC_LOAD, 0);
+    push_req(5, 4, c, vpn_pool[vi], ACC_STORE, 0);
+    start = n_walks;
+    drain(3000);
+    if (dir_serial[1][3] == 0 || dir_serial[1][3] != dir_serial[5][4])
+      fail("merged store did not receive the load's walk result");
+    if (n_walks - start != 1) fail($sformatf("expected one walk, saw %0d", n_walks - start));
+    walk_lat_min = 4;
+    walk_lat_max = 40;
+  endtask
+
+  // A lookup aligned cycle by cycle with a by-VA broadcast
+  task automatic test_align();
+    int c, vi;
+    bit [INVD_W-1:0] d;
+    if (!find_key(2, c, vi)) begin
+      fail("no 4 KiB guest page in the pool");
+      return;
+    end
+    p_error = 0;
+    for (int offset = -4; offset <= 4; offset++) begin
+      int hits_before = n_hits;
+      // Warm the entry
+      push_req(1, 0, c, vpn_pool[vi], ACC_LOAD, 0);
+      drain(3000);
+      repeat (5) @(posedge clk);
+      // Send the lookup and the broadcast offset cycles apart
+      d = '0;
+      d[INVD_TYPE_LSB+:INV_TYPE_W] = INV_GUEST_VA;
+      d[INVD_PAGE_LSB+:PN_W] = vpn_pool[vi];
+      d[INVD_TAGID_LSB+:TAGID_W] = ctx_tagid[c];
+      d[INVD_VMID_LSB+:VMID_W] = ctx_vmid[c];
+      bc_list.delete();
+      bc_list.push_back(d);
+      if (offset < 0) begin
+        start_batch();
+        repeat (-offset) @(posedge clk);
+        push_req(1, 1, c, vpn_pool[vi], ACC_LOAD, 0);
+      end else begin
+        push_req(1, 1, c, vpn_pool[vi], ACC_LOAD, 0);
+        repeat (offset) @(posedge clk);
+        start_batch();
+      end
+      drain(3000);
+      $display("[%0d] align offset %0d: status %0d serial %0d, hits %0d, drops so far %0d", cycle,
+               offset, dir_status[1][1], dir_serial[1][1], n_hits - hits_before, n_drops);
+    end
+
+    // Walk result written while the broadcast arrives, then looked up again
+    p_ready = 100;
+    walk_lat_min = 1;
+    walk_lat_max = 1;
+    for (int offset = -3; offset <= 6; offset++) begin
+      int walks;
+      int first_serial;
+      int first_answer;
+      d[INVD_PAGE_LSB+:PN_W] = vpn_pool[vi];
+      bc_list.delete();
+      bc_list.push_back(d);
+      // Remove the entry first, so that the lookup walks
+      start_batch();
+      drain(3000);
+      bc_list.delete();
+      bc_list.push_back(d);
+      walk_release = cycle + 1000;
+      walks = n_walks;
+      first_serial = walk_serial;
+      push_req(1, 2, c, vpn_pool[vi], ACC_LOAD, 0);
+      while (n_walks == walks) @(posedge clk);
+      repeat (5) @(posedge clk);
+      // Release the walk and broadcast offset cycles apart
+      walk_release = cycle + 4;
+      repeat (4 + offset) @(posedge clk);
+      start_batch();
+      drain(3000);
+      first_answer = answered_at[first_serial];
+      push_req(1, 3, c, vpn_pool[vi], ACC_LOAD, 0);
+      drain(3000);
+      $display(
+          "[%0d] fill race: broadcast %0d cycles after the walk result, first serial %0d, second serial %0d",
+          cycle, inv_start - first_answer, dir_serial[1][2], dir_serial[1][3]);
+    end
+    walk_release = 0;
+
+    // Walk result aligned with a slice flush while every filter is busy
+    for (int offset = -3; offset <= 6; offset++) begin
+      int walks;
+      int first_serial;
+      bit [INVD_W-1:0] flush;
+      bit [INVD_W-1:0] other;
+      d[INVD_PAGE_LSB+:PN_W] = vpn_pool[vi];
+      bc_list.delete();
+      bc_list.push_back(d);
+      start_batch();
+      drain(3000);
+      // Occupy the filters with flushes of another VMID
+      other = '0;
+      other[INVD_TYPE_LSB+:INV_TYPE_W] = INV_GUEST_PCID;
+      other[INVD_TAGID_LSB+:TAGID_W] = ctx_tagid[4];
+      other[INVD_VMID_LSB+:VMID_W] = ctx_vmid[4];
+      for (int k = 0; k < 4; k++) begin
+        bc_list.delete();
+        bc_list.push_back(other);
+        start_batch();
+        while (inv_state != 0) @(posedge clk);
+      end
+      flush = '0;
+      flush[INVD_TYPE_LSB+:INV_TYPE_W] = INV_GUEST_GLOBAL;
+      flush[INVD_VMID_LSB+:VMID_W] = ctx_vmid[c];
+      bc_list.delete();
+      bc_list.push_back(flush);
+      walk_release = cycle + 1000;
+      walks = n_walks;
+      first_serial = walk_serial;
+      push_req(1, 2, c, vpn_pool[vi], ACC_LOAD, 0);
+      while (n_walks == walks) @(posedge clk);
+      repeat (5) @(posedge clk);
+      walk_release = cycle + 4;
+      repeat (4 + offset) @(posedge clk);
+      if (dut.u_inv.inv_free_any) fail("a filter was free before the flush");
+      start_batch();
+      drain(3000);
+      push_req(1, 3, c, vpn_pool[vi], ACC_LOAD, 0);
+      drain(3000);
+      $display("[%0d] flush race: flush %0d cycles after the walk result, second serial %0d",
+               cycle, inv_start - answered_at[first_serial], dir_serial[1][3]);
+    end
+    walk_release = 0;
+    walk_lat_min = 4;
+    walk_lat_max = 40;
+    p_ready = 70;
+  endtask
+
+  // Saturating lookups with six back-to-back PCID flushes
+  task automatic test_sweep();
+    int start;
+    int c = 2;
+    p_error = 0;
+    p_req = 100;
+    fixed_ctx = c;
+    inv_on = 0;
+    for (int i = 0; i < NUM_VPN; i++) begin
+      map_t m = map_of(c, vpn_pool[i]);
+      if (m.present && m.size == m.gsize) hot_vpn.push_back(i);
+    end
+    // Warm a set of pages, then hit them continuously
+    repeat (3000) @(posedge clk);
+    $display("[%0d] sweep: six PCID flushes under saturating lookups", cycle);
+    p_credit = 100;
+    s0_lookups = 0;
+    start = cycle;
+    for (int i = 0; i < 6; i++) begin
+      bit [INVD_W-1:0] d = '0;
+      d[INVD_TYPE_LSB+:INV_TYPE_W] = INV_GUEST_PCID;
+      d[INVD_TAGID_LSB+:TAGID_W] = ctx_tagid[(i%2==0)?2 : 4];
+      d[INVD_VMID_LSB+:VMID_W] = ctx_vmid[(i%2==0)?2 : 4];
+      while (inv_state != 0 || old_fill) @(posedge clk);
+      bc_list.delete();
+      bc_list.push_back(d);
+      start_batch();
+      @(posedge clk);
+    end
+    while (cycle - start < 1500) @(posedge clk);
+    $display("[%0d] sweep: lookups took %0d of %0d S0 slots", cycle, s0_lookups, cycle - start);
+    $display("PERF l2slice_sweep_lookup_share %0d%%", s0_lookups * 100 / (cycle - start));
+    $display(
+        "[%0d] sweep: %0d filters installed, %0d swept to the end, %0d retired, longest %0d cycles",
+        cycle, filter_installs, sweeps_done, filter_ends - sweeps_done, filter_max);
+    if (filter_installs < 4) fail("fewer than four filters installed");
+    if (filter_ends != filter_installs) fail("a filter never retired");
+    if (filter_max > 1024) fail($sformatf("a filter stayed %0d cycles", filter_max));
+    hot_vpn.delete();
+    p_credit = 67;
+    fixed_ctx = -1;
+    inv_on = 1;
+    p_req = 60;
+  endtask
+
+  // Flip bits of valid entries with traffic stopped, then let the scrub find them
+  task automatic test_parity();
+    int flips = 0;
+    int ras_start;
+    bit [7:0] used[int];
+    bit sets_hit[int];
+    repeat (4000) @(posedge clk);
+    traffic_on = 0;
+    inv_on = 0;
+    drain(5000);
+    repeat (10) @(posedge clk);
+    ras_start = n_ras;
+    for (int i = 0; i < 2000 && flips < 12; i++) begin
+      int w = $urandom % 8;
+      int s = $urandom % 128;
+      if (entry_valid(w, s) && !used.exists(w * 128 + s)) begin
+        used[w*128+s] = 1;
+        sets_hit[s]   = 1;
+        if (flips % 4 == 3) begin
+          dut.l2_valid_b_q[w][s] = 1'b0;
+        end else begin
+          flip_ram(w, s, $urandom % 150);
+        end
+        flips++;
+      end
+    end
+    $display("[%0d] parity: %0d entries corrupted, waiting for the scrub", cycle, flips);
+    repeat (128 * 32 + 200) @(posedge clk);
+    $display("[%0d] parity: %0d events raised", cycle, n_ras - ras_start);
+    if (flips == 0) fail("no valid entry to corrupt");
+    // One event per set read that finds corrupt entries
+    if (n_ras - ras_start != sets_hit.num())
+      fail($sformatf("expected %0d parity events, saw %0d", sets_hit.num(), n_ras - ras_start));
+    traffic_on = 1;
+    inv_on = 1;
+    repeat (3000) @(posedge clk);
+
+    // Corrupt translations while lookups hit them, with the scrub off
+    $display("[%0d] parity: corrupting page numbers under hitting lookups", cycle);
+    csr_scrub_en <= 1'b0;
+    inv_on = 0;
+    fixed_ctx = 2;
+    for (int i = 0; i < NUM_VPN; i++) begin
+      map_t m = map_of(2, vpn_pool[i]);
+      if (m.present && m.size == m.gsize) hot_vpn.push_back(i);
+    end
+    ras_start = n_ras;
+    flips = 0;
+    repeat (1000) @(posedge clk);
+    for (int i = 0; i < 3000; i++) begin
+      @(posedge clk);
+      if (i % 25 == 0) begin
+        for (int k = 0; k < 200; k++) begin
+          int w = $urandom % 8;
+          int s = $urandom % 128;
+          // Flip each entry once, because two flips in one word are not detectable
+          if (entry_valid(w, s) && !used.exists(1024 + w * 128 + s)) begin
+            used[1024+w*128+s] = 1;
+            // Page number bits, so that a missed check returns a wrong address
+            flip_ram(w, s, 103 + $urandom % 36);
+            flips++;
+            break;
+          end
+        end
+      end
+    end
+    repeat (100) @(posedge clk);
+    $display("[%0d] parity: %0d page numbers corrupted, %0d events raised", cycle, flips,
+             n_ras - ras_start);
+    if (n_ras - ras_start == 0) fail("no parity event from corrupted entries in use");
+    hot_vpn.delete();
+    fixed_ctx = -1;
+    csr_scrub_en <= 1'b1;
+  endtask
+
+  // Run
+
+  initial begin
+    int run_cycles = 30000;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    void'($urandom(seed));
+    $display("tb_l2slice: test %s seed %0d", test_name, seed);
+
+    // Contexts: two host processes, two guest processes sharing PCID 0
+    // under one VMID with different roots, another VMID, stage 2 off
+    ctx_mode  = '{MODE_HOST, MODE_HOST, MODE_NESTED, MODE_NESTED, MODE_NESTED, MODE_S2OFF};
+    ctx_vmid  = '{16'd0, 16'd0, 16'd5, 16'd5, 16'd6, 16'd5};
+    ctx_tagid = '{12'd1, 12'd2, 12'd0, 12'd0, 12'd3, 12'd1};
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx_root[c]   = 36'h100 + 36'(c * 16);
+      ctx_s2root[c] = (ctx_mode[c] == MODE_NESTED) ? 36'h9000 + 36'(c) : 36'd0;
+    end
+    // Pages in four 1 GiB regions, several sharing L2 sets
+    for (int i = 0; i < NUM_VPN; i++) begin
+      bit [35:0] base = 36'(i % 4) << 18;
+      vpn_pool[i] = base | 36'(((i / 4) % 3) << 9) | 36'((i / 16) * 128 + ((i * 7) % 16));
+    end
+
+    sreq_valid = 0;
+    sreq = '0;
+    ret_credit = 0;
+    wreq_ready = 0;
+    wrsp_valid = 0;
+    wrsp_mshr = 0;
+    wrsp_rec = '0;
+    sdn_bc_valid = 0;
+    sdn_bc_desc = '0;
+    sdn_bc_epoch = 0;
+    sdn_bc_first = 0;
+    sdn_bc_last = 0;
+    sdn_bc_single = 0;
+    csr_scrub_en = 1;
+    csr_scrub_interval = 16'd1024;
+
+    if (test_name == "parity") csr_scrub_interval = 16'd32;
+    if (test_name == "merge" || test_name == "align") begin
+      traffic_on = 0;
+      inv_on = 0;
+    end
+
+    apply_reset(3);
+
+    case (test_name)
+      "merge":  test_merge();
+      "align":  test_align();
+      "sweep":  test_sweep();
+      "parity": test_parity();
+      "reset": begin
+        for (int r = 0; r < 3; r++) begin
+          repeat (3000 + $urandom % 3000) @(posedge clk);
+          $display("[%0d] reset in mid-traffic (%0d requests answered so far)", cycle, n_ret);
+          apply_reset(2 + $urandom % 3);
+        end
+        repeat (5000) @(posedge clk);
+      end
+      default: begin
+        for (int k = 0; k < run_cycles / 5000; k++) begin
+          repeat (5000) @(posedge clk);
+          $display("[%0d] %0d sent, %0d answered, %0d hits, %0d walks, %0d batches", cycle, n_sent,
+                   n_ret, n_hits, n_walks, inv_batches);
+        end
+      end
+    endcase
+
+    // Let everything finish
+    traffic_on = 0;
+    inv_on = 0;
+    drain(20000);
+    repeat (20) @(posedge clk);
+
+    $display("summary: %0d sent, %0d answered, %0d hits, %0d forwarded, %0d faults, %0d dropped",
+             n_sent, n_ret, n_hits, n_fwd, n_faults, n_drops);
+    $display(
+        "summary: %0d walks (%0d splintered results), %0d batches, %0d acks, %0d parity events",
+        n_walks, n_splinter, inv_batches, inv_acks, n_ras);
+    if (n_hits > 0) $display("PERF l2slice_hit_notice_cycles %0d", min_hit_latency);
+    if (inv_acks > 0) $display("PERF l2slice_max_ack_cycles %0d", inv_max_latency);
+    if (sweeps_done > 0) $display("PERF l2slice_max_sweep_cycles %0d", sweep_max);
+    if (filter_ends > 0) $display("PERF l2slice_max_filter_cycles %0d", filter_max);
+
+    if (inv_acks != inv_batches) fail("acknowledgments do not match batches");
+    if (test_name == "random" && (n_hits == 0 || n_fwd == 0 || n_faults == 0 || n_drops == 0 ||
+                                  n_splinter == 0))
+      fail("random run did not reach hits, forwards, faults, drops and splintered results");
+    if (n_hits > 0 && min_hit_latency != 3)
+      fail($sformatf("uncontended hit notice took %0d cycles from the request", min_hit_latency));
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
