@@ -116,7 +116,7 @@ module pst_adupd (
   integer load_ctx;
 
   // Pick the first requester at or after the pointer
-  function [WCTX_W:0] ad_pick;
+  function automatic [WCTX_W:0] ad_pick;
     input [NUM_WALKERS-1:0] req;
     input [WCTX_W-1:0] ptr;
     integer k;
@@ -133,7 +133,7 @@ module pst_adupd (
   endfunction
 
   // Advance a pointer past a grant
-  function [WCTX_W-1:0] ad_next;
+  function automatic [WCTX_W-1:0] ad_next;
     input [WCTX_W-1:0] sel;
     begin
       if ({1'b0, sel} == NUM_WALKERS - 1) ad_next = {WCTX_W{1'b0}};
@@ -144,7 +144,7 @@ module pst_adupd (
   // A write follows only a read that matched the walk's value outside A, D
   // and AF, so the read value is rebuilt from the expected value and the
   // three read bits instead of being stored whole.
-  function [DESC_W-1:0] ad_write_value;
+  function automatic [DESC_W-1:0] ad_write_value;
     input [DESC_W-1:0] expect_value;
     input [2:0] read_bits;
     input [DESC_W-1:0] set_bits;

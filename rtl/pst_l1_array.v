@@ -95,7 +95,7 @@ module pst_l1_array (
 
 
   // At least two bits set, as a shallow tree of 8-bit groups
-  function two_or_more;
+  function automatic two_or_more;
     input [ENTRIES-1:0] vec;
     reg [7:0] group_any;
     integer g;
@@ -122,7 +122,7 @@ module pst_l1_array (
     end
   endfunction
 
-  function [SIZE_W-1:0] size_max;
+  function automatic [SIZE_W-1:0] size_max;
     input [SIZE_W-1:0] a;
     input [SIZE_W-1:0] b;
     begin

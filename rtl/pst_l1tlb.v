@@ -263,7 +263,7 @@ module pst_l1tlb (
 
 
   // Page base joined with the request offset
-  function [PA_W-1:0] make_pa;
+  function automatic [PA_W-1:0] make_pa;
     input [PN_W-1:0] ppn;
     input [SIZE_W-1:0] size;
     input [29:0] va;
@@ -277,7 +277,7 @@ module pst_l1tlb (
   endfunction
 
   // Access check against an entry or a fill
-  function perm_ok;
+  function automatic perm_ok;
     input [ACC_W-1:0] acc;
     input user;
     input [PERM_W-1:0] perm;
@@ -294,7 +294,7 @@ module pst_l1tlb (
   endfunction
 
   // Answer built from a translation
-  function [ANS_W-1:0] ok_answer;
+  function automatic [ANS_W-1:0] ok_answer;
     input [PN_W-1:0] ppn;
     input [SIZE_W-1:0] size;
     input [MT_W-1:0] memtype;
@@ -311,7 +311,7 @@ module pst_l1tlb (
   endfunction
 
   // Answer built from a fault or error record
-  function [ANS_W-1:0] fault_answer;
+  function automatic [ANS_W-1:0] fault_answer;
     input [RREC_W-1:0] rec;
     input [11:0] va;
     reg [PA_W-1:0] ipa;

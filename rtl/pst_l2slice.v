@@ -114,7 +114,7 @@ module pst_l2slice (
   output [RASE_W-1:0] ras_event;
 
   // Size of a way
-  function [SIZE_W-1:0] way_size;
+  function automatic [SIZE_W-1:0] way_size;
     input [WAY_W-1:0] way;
     begin
       if (way == WAY_1G[WAY_W-1:0]) way_size = SIZE_1G;
@@ -125,7 +125,7 @@ module pst_l2slice (
 
   // Set index of a 4 KiB page number in a way
   /* verilator lint_off UNUSEDSIGNAL */
-  function [SET_W-1:0] way_index;
+  function automatic [SET_W-1:0] way_index;
     input integer way;
     input [PN_W-1:0] vpn;
     begin
@@ -632,7 +632,7 @@ module pst_l2slice (
   end
 
   // Tree bits after an access to a way
-  function [6:0] plru_touch;
+  function automatic [6:0] plru_touch;
     input [6:0] tree;
     input [WAY_W-1:0] way;
     reg [2:0] leaf;

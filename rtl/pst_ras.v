@@ -88,7 +88,7 @@ module pst_ras (
   };
 
   // Map an input position to its source code
-  function [RAS_SRC_W-1:0] ras_src_of;
+  function automatic [RAS_SRC_W-1:0] ras_src_of;
     input integer pos;
     begin
       if (pos < NUM_TLBS) ras_src_of = RAS_SRC_L1;

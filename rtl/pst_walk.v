@@ -161,7 +161,7 @@ module pst_walk (
   integer ctx_dat;
 
   // Error record
-  function [RREC_W-1:0] walk_error;
+  function automatic [RREC_W-1:0] walk_error;
     input [CAUSE_W-1:0] cause;
     begin
       walk_error = {RREC_W{1'b0}};
@@ -171,7 +171,7 @@ module pst_walk (
   endfunction
 
   // Index of a one-hot vector
-  function [WCTX_W-1:0] walk_index;
+  function automatic [WCTX_W-1:0] walk_index;
     input [NUM_WALKERS-1:0] onehot;
     integer n;
     begin

@@ -206,7 +206,7 @@ module pst_walk_step (
   output reg [PA_W-1:0] nx_ras_addr;
 
   // Table index of a page at a level
-  function [LVL_BITS-1:0] step_idx;
+  function automatic [LVL_BITS-1:0] step_idx;
     input [PN_W-1:0] page;
     input [1:0] level;
     begin
@@ -220,7 +220,7 @@ module pst_walk_step (
   endfunction
 
   // Page-number bits below a page size
-  function [PN_W-1:0] step_mask;
+  function automatic [PN_W-1:0] step_mask;
     input [SIZE_W-1:0] size;
     begin
       case (size)
@@ -232,7 +232,7 @@ module pst_walk_step (
   endfunction
 
   // Leaf level of a page size
-  function [1:0] step_size_level;
+  function automatic [1:0] step_size_level;
     input [SIZE_W-1:0] size;
     begin
       case (size)
@@ -244,7 +244,7 @@ module pst_walk_step (
   endfunction
 
   // Fault and error records
-  function [RREC_W-1:0] step_fault;
+  function automatic [RREC_W-1:0] step_fault;
     input stage;
     input [1:0] level;
     input [CAUSE_W-1:0] cause;
@@ -261,7 +261,7 @@ module pst_walk_step (
     end
   endfunction
 
-  function [RREC_W-1:0] step_error;
+  function automatic [RREC_W-1:0] step_error;
     input [CAUSE_W-1:0] cause;
     begin
       step_error = {RREC_W{1'b0}};
@@ -270,7 +270,7 @@ module pst_walk_step (
     end
   endfunction
 
-  function [RREC_W-1:0] step_ok;
+  function automatic [RREC_W-1:0] step_ok;
     input [SIZE_W-1:0] size;
     input [SIZE_W-1:0] gsize;
     input is_global;

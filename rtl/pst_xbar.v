@@ -76,7 +76,7 @@ module pst_xbar (
   localparam [SLICE_W-1:0] LAST_SLICE = NUM_SLICES[SLICE_W-1:0] - 1'b1;
 
   // Flat index of a return slot
-  function integer slot_index;
+  function automatic integer slot_index;
     input integer slice_index;
     input [SLOT_W-1:0] slot;
     begin
@@ -85,7 +85,7 @@ module pst_xbar (
   endfunction
 
   // Slice of a 4 KiB VPN
-  function [HASH_W-1:0] xbar_hash;
+  function automatic [HASH_W-1:0] xbar_hash;
     input [PN_W-1:0] vpn;
     integer bit_index;
     reg [HASH_W-1:0] fold;

@@ -1,0 +1,10 @@
++incdir+rtl/include
++incdir+dv/tb
++incdir+dv/top
+-y rtl
+-f rtl/pst_full.f
+dv/tb/pst_tb_pkg.sv
+dv/tb/pst_tb_axi_mem.sv
+dv/sva/pst_top_sva.sv
+dv/tb/pst_tb_flip.sv
+dv/top/tb_top.sv
