@@ -8,7 +8,7 @@ BUILD := build
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab formal mutants coverage
 
 lint:
 	scripts/lint.sh
@@ -32,7 +32,7 @@ pnr:
 	syn/pnr.sh
 
 mutants:
-	python3 scripts/mutants.py run
+	python3 scripts/mutants.py run --known dv/mutants_survivors.txt
 
 coverage:
 	scripts/coverage.sh

@@ -18,14 +18,12 @@ for build in full layout; do
       opt_clean
       select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
       check -assert
-      stat -top pst_top
     " >/dev/null; then
     echo "elab ($build): FAILED, see $log"
     grep -iE "warning|error|latch|loop|driver|undriven" "$log" | head -40 || true
     status=1
   else
-    cells=$(grep -m1 -E "Number of cells" "$log" | awk '{print $NF}' || true)
-    echo "elab ($build): clean, ${cells:-?} cells before synthesis"
+    echo "elab ($build): clean"
   fi
 done
 exit $status

@@ -460,7 +460,27 @@ def run(args):
                        if key not in ("killed", "survived"))
     log("%d killed, %d survived%s" % (counts.get("killed", 0), counts.get("survived", 0),
                                        (" (" + others + ", no kill)") if others else ""))
-    return 0 if len(rows) == counts.get("killed", 0) else 1
+    # Rows listed as known survivors are reported but do not fail the run
+    known = read_known(os.path.join(root, args.known)) if args.known else {}
+    unexpected = [result for result in results if result[5] != "killed" and result[0] not in known]
+    for result in results:
+        if result[5] != "killed" and result[0] in known:
+            log("row %s survives as listed: %s" % (result[0], known[result[0]]))
+    for result in unexpected:
+        log("row %s: %s, not listed as a known survivor" % (result[0], result[5]))
+    return 0 if not unexpected else 1
+
+
+def read_known(path):
+    known = {}
+    with open(path) as handle:
+        for line in handle:
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            row, _, reason = line.partition(" ")
+            known[row] = reason.strip()
+    return known
 
 
 def main():
@@ -479,6 +499,7 @@ def main():
     run_parser.add_argument("--rows", help="only these row ids, comma separated")
     run_parser.add_argument("--table", default=TABLE)
     run_parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per run in seconds")
+    run_parser.add_argument("--known", help="file of row ids that are known survivors, each with a reason")
     run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
                             help="mutants built and run at once")
 

@@ -5,6 +5,7 @@ set -u
 cd "$(dirname "$0")/.."
 filter="${1:-}"
 build=build/test
+jobs=$(nproc)
 mkdir -p "$build"
 pass=0
 fail=0
@@ -25,7 +26,7 @@ while read -r name tbdir top params plusargs; do
     echo "== build $tbdir ($params)"
     gparams=""
     [ "$params" != "-" ] && gparams=$(echo "$params" | tr ',' '\n' | sed 's/^/-G/' | tr '\n' ' ')
-    if verilator --binary --timing --assert -j 4 -O1 -Wno-fatal -Wno-lint -Wno-style \
+    if verilator --binary --timing --assert -j "$jobs" -O1 -Wno-fatal -Wno-lint -Wno-style \
         --x-assign unique --x-initial unique \
         -CFLAGS -O1 --top-module "$top" $gparams \
         -f "$tbdir/tb.f" -Mdir "$obj" -o sim >"$obj.build.log" 2>&1; then

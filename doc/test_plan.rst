@@ -1,0 +1,346 @@
+Test plan
+=========
+
+Penstemon-TLB is verified by self-checking SystemVerilog testbenches run in
+Verilator 5.052 with assertions on, from random initial state and on fixed
+seeds. The hardest units have their own testbench, and the top-level
+testbench drives the whole block through its ports with the behavioral core
+drivers, the AXI4 memory with its exclusive monitor, the page-table builder
+and the reference model. Every test is one line of a ``tests.txt`` file and is
+run by ``make test``. ``make coverage`` runs the same tests with the same
+plusargs and seeds on coverage builds and measures the RTL against the plan
+below.
+
+Testbenches
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Folder
+     - Top
+     - Scope
+   * - ``dv/unit/l1tlb``
+     - ``tb_l1tlb``
+     - One ITLB or DTLB against reference page tables, with a behavioral
+       crossbar, a shootdown driver and parity injection
+   * - ``dv/unit/xbar``
+     - ``tb_xbar``
+     - Crossbar routing, credits and return arbitration
+   * - ``dv/unit/l2slice``
+     - ``tb_l2slice``, ``tb_l2sys``
+     - One slice with a behavioral walker, and the crossbar with every slice
+   * - ``dv/unit/walk``
+     - ``tb_walk``
+     - Walker with the walk caches, the update engine and the memory port
+   * - ``dv/unit/pwc``
+     - ``tb_pwc``
+     - Walk caches against a reference store
+   * - ``dv/unit/axi``
+     - ``tb_axi``
+     - Update engine and memory port against an AXI4 memory
+   * - ``dv/unit/sdn``
+     - ``tb_sdn``
+     - Shootdown unit with modeled agents
+   * - ``dv/unit/csr``
+     - ``tb_csr``
+     - Register block against a register model
+   * - ``dv/unit/ras``
+     - ``tb_ras``
+     - Error collection, log, counters and interrupt
+   * - ``dv/top``
+     - ``tb_top``
+     - Whole block, full size (``top_*``) and the two-core, two-slice layout
+       build (``top2_*``)
+   * - ``dv/tb``
+     - ``tb_env``
+     - Self-test of the top-level testbench models
+
+Features and tests
+------------------
+
+Each row names the tests that exercise a feature and the cover points that
+show it happened in a top-level run. A cover point is a ``cover property`` of
+the checker ``pst_cover_sva`` (``dv/sva/pst_cover_sva.sv``), which is bound to
+``pst_top`` and reads only its ports and the unit ports as ``pst_top``
+connects them. Cover points are therefore hit by the top-level tests only.
+A feature whose row names no cover point is checked by its tests alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - L1 hit in two cycles on every lookup port
+     - ``l1tlb_*_random``, ``l1tlb_*_directed``, ``top_smoke``,
+       ``top2_smoke``, ``top_perf_l1``
+     - ``c_l1_hit_port0`` to ``c_l1_hit_port23``
+   * - Host native, guest nested and stage 2 off, every page size on both
+       stages
+     - ``top_modes``, ``top2_modes``, ``walk_modes``, ``top_smoke``
+     - ``c_status_translation``, ``c_size_4k``, ``c_size_2m``, ``c_size_1g``
+   * - 1 GiB guest page over 4 KiB host pages
+     - ``top_1g_over_4k``
+     - ``c_size_4k``
+   * - Merging misses, each waiter checked against the fill
+     - ``top_merge_ld_st``, ``top_merge_user_sup``, ``top_merge_cores``,
+       ``top2_merge_cores``, ``l2slice_merge``, ``l1tlb_*_random``,
+       ``top_random``
+     - ``c_miss_merge`` (hit by ``top_random`` and others, not by the
+       ``top_merge_*`` tests, see below)
+   * - Crossbar hashing, credits and fill return
+     - ``xbar_random``, ``xbar_light``, ``xbar_layout_random``,
+       ``l2sys_random``, ``l2sys_light``, ``l2sys_layout_random``
+     -
+   * - L2 three-size probe, MSHRs, hit under miss, L2-hit fill latency
+     - ``l2slice_random``, ``l2slice_random_seed2``, ``l2sys_*``,
+       ``top_perf_l2``, ``top2_perf_l2``
+     -
+   * - Walk faults, every cause and stage, faulting walks write nothing
+     - ``walk_faults``, ``top_faults``, ``top2_faults``
+     - ``c_status_fault``, ``c_fault_stage2``, ``c_fault_table``,
+       ``c_cause_not_present``, ``c_cause_reserved``, ``c_cause_perm_read``,
+       ``c_cause_perm_write``, ``c_cause_perm_exec``, ``c_cause_perm_user``
+   * - A, D and AF updates by exclusive pairs, lost pairs, retry limit, no
+       exclusive support, table edits between pairs
+     - ``walk_updates``, ``walk_edit``, ``axi_adupd_s1``, ``axi_adupd_s2``,
+       ``axi_adupd_s3``, ``top_ad_update``
+     - ``c_excl_exokay``, ``c_excl_okay``, ``c_cause_retry``,
+       ``c_cause_no_excl``
+   * - Poisoned reads (SLVERR and DECERR)
+     - ``walk_poison``, ``top_poison``, ``axi_adupd_*``
+     - ``c_read_slverr``, ``c_read_decerr``, ``c_status_error``,
+       ``c_cause_bus_error``
+   * - Walk timeout and the late response discarded
+     - ``walk_timeout``, ``top_timeout``
+     - ``c_walk_timeout``, ``c_cause_timeout``
+   * - Walk caches and their invalidation, including stage-2 by-IPA of a
+       guest table page
+     - ``pwc_s1``, ``pwc_s2``, ``pwc_long_s3``, ``walk_s2ipa_s1wc``,
+       ``top_s2_ipa_table``, ``top_s2_ipa_block``, ``top_global_repoint``
+     - ``c_inv_s2_ipa``, ``c_inv_guest_global``
+   * - Every invalidation type removes what it covers
+     - ``top_inv_types``, ``top2_inv_types``, ``sdn_directed``,
+       ``sdn_directed_2c``, ``l1tlb_*_random``
+     - ``c_inv_guest_va``, ``c_inv_guest_pcid``, ``c_inv_guest_global``,
+       ``c_inv_guest_all``, ``c_inv_host_va``, ``c_inv_host_asid``,
+       ``c_inv_s2_ipa``, ``c_inv_s2_vmid``
+   * - Batches of waiting invalidations and the 48-cycle bound
+     - ``sdn_bound``, ``sdn_bound_2c``, ``top_perf_inv``, ``top2_perf_inv``
+     - ``c_batch_multi``, ``c_batch_eight``
+   * - Epoch rule, stale fills dropped and requested again, old-fill gate
+     - ``l2slice_align``, ``sdn_directed``, ``top_sdn_mid_walk``,
+       ``top_race_global``, ``top_random``, ``top_random_b``
+     - ``c_fill_epoch_drop``, ``c_old_fill_gate``
+   * - Stale walks across PCIDs and ASIDs, shootdown between guest level 2
+       and the stage-2 leaf
+     - ``walk_stale_global``, ``top_race_global``, ``top2_race_global``,
+       ``top_sdn_mid_walk``
+     -
+   * - Filters and sweeps under saturating load, invalidation storm
+     - ``l2slice_sweep``, ``top_sat_pcid``, ``top_inv_storm``
+     -
+   * - Contexts, shadow registers and commit, register access errors
+     - ``csr_directed``, ``csr_random``, ``csr_all_2c``, ``top_ctx_switch``,
+       ``top_shared_pcid0``, ``top_regs``, ``top2_regs``
+     - ``c_apb_error``
+   * - Parity errors caught and recovered, error log, counters, interrupt
+     - ``l1tlb_*_faults``, ``l1tlb_*_multihit``, ``l2slice_parity``,
+       ``pwc_*``, ``ras_s1``, ``ras_s2``, ``ras_2c_s3``, ``top_ras_flip``
+     - ``c_err_irq``
+   * - Reset in mid-traffic and an access in the first cycle after it
+     - ``top_reset``, ``top2_reset``, ``l2slice_reset``, ``sdn_reset``,
+       ``walk_reset``, ``xbar_reset``, ``xbar_layout_reset``,
+       ``l1tlb_*_kill``
+     - ``c_reset_mid_traffic``, ``c_lookup_after_reset``,
+       ``c_inv_after_reset``
+   * - Random traffic checked by the reference model, with table edits,
+       invalidations and context switches
+     - ``top_random``, ``top_random_b``, ``top2_random``, ``walk_random_s1``,
+       ``walk_random_s2``
+     -
+   * - Performance targets
+     - ``top_perf_l1``, ``top_perf_l2``, ``top_perf_walk``, ``top_perf_inv``,
+       ``top2_perf_l2``, ``top2_perf_inv``, ``top2_perf_walk``, ``walk_perf``
+     -
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Hit when
+   * - ``c_l1_hit_port<n>``
+     - Lookup port ``n`` answers a lookup with a translation two cycles after
+       accepting it, with the same ID. Ports 6 to 23 exist in the full-size
+       build only.
+   * - ``c_miss_merge``
+     - A lookup that got no answer two cycles after acceptance matches the
+       page and context of a miss request that its TLB had already sent and
+       that has had no fill yet, and the TLB sends no new request for that
+       page in that cycle.
+   * - ``c_fill_epoch_drop``
+     - A TLB receives a translation fill whose epoch differs from the
+       shootdown unit's epoch, and then sends a miss request with the same
+       miss-queue ID and page within 64 cycles.
+   * - ``c_status_*``, ``c_size_*``, ``c_cause_*``
+     - Any lookup port returns that status, that page size with a
+       translation, or that cause with a fault or error.
+   * - ``c_fault_stage2``, ``c_fault_table``
+     - Any lookup port returns a fault of stage 2, or a fault on a table
+       access.
+   * - ``c_inv_*``
+     - The shootdown broadcast carries a descriptor of that type.
+   * - ``c_batch_multi``
+     - A batch starts with more than one descriptor.
+   * - ``c_batch_eight``
+     - A batch of eight descriptors, one from every core of the full-size
+       build, is broadcast.
+   * - ``c_old_fill_gate``
+     - An accepted invalidation waits outside any batch while a unit reports
+       an old fill, so the next batch is held back.
+   * - ``c_excl_exokay``, ``c_excl_okay``
+     - An exclusive write is answered EXOKAY, or OKAY (exclusivity lost).
+   * - ``c_read_slverr``, ``c_read_decerr``
+     - A read response carries SLVERR or DECERR.
+   * - ``c_walk_timeout``
+     - The walker returns an error with the timeout cause to a slice.
+   * - ``c_apb_error``
+     - An APB transfer completes with PSLVERR.
+   * - ``c_err_irq``
+     - The error interrupt rises.
+   * - ``c_reset_mid_traffic``
+     - Reset is asserted while a lookup or an invalidation is outstanding.
+   * - ``c_lookup_after_reset``, ``c_inv_after_reset``
+     - A lookup or an invalidation is accepted at the end of the first cycle
+       after reset ends, which is the second rising edge of ``clk`` with
+       ``rst_n`` high. The ready flops leave reset at the first one.
+
+Note that ``c_miss_merge`` and ``c_fill_epoch_drop`` are inferred from
+port traffic. ``c_miss_merge`` sees a lookup that joins a request already
+sent. Two lookups that miss on one page in the same cycle, as in the
+``top_merge_*`` tests, merge before any request leaves, and no cover point
+shows that case yet. A request that is re-sent after failing its check against a
+fill also carries the same page, so ``c_fill_epoch_drop`` additionally
+requires the fill to be older than the current epoch.
+
+Coverage measurement
+--------------------
+
+``make coverage`` (``scripts/coverage.sh``) builds every testbench with
+``--coverage-line --coverage-user``, runs every test of the ``tests.txt``
+files with the plusargs and seeds of ``make test``, and merges the data of
+the passing tests with ``verilator_coverage``. A failing test contributes
+nothing. The report covers ``rtl/*.v`` only. Testbench code, checkers and the
+include files are left out. The run fails when a build or a test fails (tests
+listed in ``dv/known_failures.txt`` are reported but do not fail it), when a
+file of ``rtl/pst_full.f`` has no coverage data, when the total line or
+branch coverage is under 90%, or when a cover point is unhit. The annotated
+sources are written to ``build/coverage/annotated``.
+
+The coverage builds compile the generated C++ with ``-O0``, because the
+compile time of the top-level builds outweighs their longer run time. Tests
+start as soon as their testbench is built, three at a time. You can change
+these with ``COV_CFLAGS`` and ``COV_JOBS``, and you can pass a name filter to
+measure a subset, for example ``scripts/coverage.sh top2_``. A subset will
+normally leave cover points unhit.
+
+Verilator counts a point for every statement block, every ``if`` and its
+``else`` (also when the ``else`` is implicit), every ``else if`` arm, both
+arms of a ``?:`` inside a procedural block, and every ``case`` item including
+``default``. Points from all instances, parameter sets and tests are added up
+by source position.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Metric
+     - Definition
+   * - Line
+     - A source line that lies in the span of at least one point. It is
+       covered when every point spanning it was hit at least once.
+   * - Branch
+     - Every ``if``, ``else`` and ``else if`` arm, every ``?:`` arm in
+       procedural code and every ``case`` item, that is every point except a
+       plain statement block. It is covered when it was taken at least once.
+
+Continuous assignments carry no points, so a ``?:`` in an ``assign`` is not
+counted as a branch, and code in a generate branch that no built parameter set
+elaborates has no points at all.
+
+Exclusions are listed in ``dv/coverage_waivers.txt``, each with the file, the
+lines or a pattern, and a reason. An excluded point leaves both the hit count
+and the total. The list is empty.
+
+Results
+-------
+
+The last run of ``make coverage`` built every testbench, and all 102
+registered tests passed. An earlier run on an older tree had ``top_random``,
+``top2_random`` and ``top2_perf_l2`` failing, so the figures depend on the
+state of the tree and are partial whenever a test fails. Files not listed
+below reached 100% of lines and branches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - File
+     - Lines
+     - Branches
+     - Missed points
+   * - ``rtl/pst_adupd.v``
+     - 123/124 (99.2%)
+     - 57/58 (98.3%)
+     - ``case`` default of the update state machine
+   * - ``rtl/pst_l1_array.v``
+     - 96/97 (99.0%)
+     - 33/34 (97.1%)
+     - multi-hit pair check past the last entry
+   * - ``rtl/pst_l1tlb.v``
+     - 346/347 (99.7%)
+     - 114/115 (99.1%)
+     - ``case`` default of the permission check
+   * - ``rtl/pst_l2slice.v``
+     - 210/213 (98.6%)
+     - 95/99 (96.0%)
+     - PLRU arms for more than six 4 KiB ways, one PLRU touch arm
+   * - ``rtl/pst_pwc.v``
+     - 90/91 (98.9%)
+     - 33/34 (97.1%)
+     - ``case`` default of the region match
+   * - ``rtl/pst_walk.v``
+     - 336/349 (96.3%)
+     - 137/143 (95.8%)
+     - error-record function, grant-wait arms, a timeout arm, ``case``
+       default
+   * - ``rtl/pst_walk_step.v``
+     - 302/307 (98.4%)
+     - 76/76 (100%)
+     - error-record function
+   * - ``rtl/pst_xbar.v``
+     - 171/172 (99.4%)
+     - 55/56 (98.2%)
+     - single-slice arm of a parameter test
+   * - Total
+     - 2596/2622 (99.0%)
+     - 1057/1072 (98.6%)
+     -
+
+64 of the 65 cover points were hit. ``c_old_fill_gate`` was not. In four
+two-core runs checked with extra cover points (``top2_perf_inv``,
+``top2_inv_types``, ``top2_race_global`` and ``top2_random``), every cycle
+with an old fill fell inside a batch. No test makes an old fill outlast a
+batch while the next invalidation waits. The gate is exercised only by ``sdn_directed``, with
+modeled old-fill inputs.
+
+Line and branch figures count procedural code only. Much of the RTL is in
+continuous assignments, which these figures do not measure.
+
