@@ -301,6 +301,13 @@ reach only requests of its own key. The checkers ``pst_l2slice_sva`` and
    * - ``l2slice_reset``
      - Reset three times in mid-traffic, a request in the first cycle after
        reset
+   * - ``l2slice_scrub``
+     - A valid pair broken in every set and found by the scrub at intervals
+       of 24, 9 and 2 cycles, one event per set in set order one interval
+       apart, each naming the first corrupt way
+   * - ``l2slice_replace``
+     - Six pages filling one set's 4 KiB ways, then six fills into the full
+       set that keep the most recently used page
    * - ``l2sys_random``, ``l2sys_light``, ``l2sys_layout_random``
      - The crossbar and every slice together with a behavioural walker,
        exactly one correct fill per miss, L2-hit fill latency

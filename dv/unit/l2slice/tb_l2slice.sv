@@ -268,6 +268,8 @@ module tb_l2slice;
   int n_drops = 0;
   int n_walks = 0;
   int n_ras = 0;
+  int ras_cycle_q[$];
+  bit [RASE_W-1:0] ras_event_q[$];
   int n_splinter = 0;
   int min_hit_latency = 1000;
 
@@ -326,6 +328,33 @@ module tb_l2slice;
 
   function automatic bit entry_valid(int way, int set);
     return dut.l2_valid_a_q[way][set] && dut.l2_valid_b_q[way][set];
+  endfunction
+
+  function automatic bit [149:0] ram_word(int way, int set);
+    case (way)
+      0: return dut.g_way[0].u_ram.mem[set];
+      1: return dut.g_way[1].u_ram.mem[set];
+      2: return dut.g_way[2].u_ram.mem[set];
+      3: return dut.g_way[3].u_ram.mem[set];
+      4: return dut.g_way[4].u_ram.mem[set];
+      5: return dut.g_way[5].u_ram.mem[set];
+      6: return dut.g_way[6].u_ram.mem[set];
+      default: return dut.g_way[7].u_ram.mem[set];
+    endcase
+  endfunction
+
+  // Count the valid 4 KiB entries holding a page of context c
+  function automatic int copies_of(int c, bit [35:0] vpn);
+    int n = 0;
+    for (int w = 0; w < 6; w++) begin
+      bit [149:0] e = ram_word(w, int'(vpn[6:0]));
+      if (entry_valid(
+              w, int'(vpn[6:0])
+          ) && e[102:67] == vpn && e[29:18] == ctx_tagid[c] && e[17:2] == ctx_vmid[c] &&
+              e[1:0] == ctx_mode[c])
+        n++;
+    end
+    return n;
   endfunction
 
   // Request builders
@@ -432,6 +461,8 @@ module tb_l2slice;
       if (ras_valid) begin
         n_ras++;
         if (ras_event[RASE_CLASS_LSB+:RAS_CLASS_W] != RAS_L2_PARITY) fail("wrong RAS class");
+        ras_cycle_q.push_back(cycle);
+        ras_event_q.push_back(ras_event);
       end
 
       // Shootdown driver
@@ -1114,6 +1145,142 @@ module tb_l2slice;
     csr_scrub_en <= 1'b1;
   endtask
 
+  // Scrub pace and the way named by each parity event
+  task automatic scrub_pass(int interval);
+    int lowest[128];
+    int start;
+    int first;
+    int seen  [int];
+    csr_scrub_en <= 1'b0;
+    repeat (20) @(posedge clk);
+    csr_scrub_interval <= 16'(interval);
+
+    // Break one or two valid pairs in every set
+    for (int s = 0; s < 128; s++) begin
+      int w1 = $urandom % 8;
+      int w2 = $urandom % 8;
+      dut.l2_valid_b_q[w1][s] = ~dut.l2_valid_b_q[w1][s];
+      lowest[s] = w1;
+      if (s % 3 == 0 && w2 != w1) begin
+        dut.l2_valid_b_q[w2][s] = ~dut.l2_valid_b_q[w2][s];
+        if (w2 < w1) lowest[s] = w2;
+      end
+    end
+    ras_cycle_q.delete();
+    ras_event_q.delete();
+    @(posedge clk);
+    csr_scrub_en <= 1'b1;
+    start = cycle;
+    $display("[%0d] scrub: every set corrupted, interval %0d", cycle, interval);
+    repeat (128 * interval + 50) @(posedge clk);
+    $display("[%0d] scrub: %0d events in %0d cycles", cycle, ras_event_q.size(), cycle - start);
+
+    // Check one event per set, in set order, one interval apart
+    if (ras_event_q.size() != 128)
+      fail($sformatf("expected 128 scrub events, saw %0d", ras_event_q.size()));
+    foreach (ras_event_q[i]) begin
+      bit [PA_W-1:0] a = ras_event_q[i][RASE_ADDR_LSB+:PA_W];
+      int s = int'(a[6:0]);
+      if (ras_event_q[i][RASE_CORE_LSB+:CORE_W] != 0) fail("scrub event names a core");
+      if (a[PA_W-1:10] != 0) fail($sformatf("scrub event address %h has a wrong slice", a));
+      if (seen.exists(s)) fail($sformatf("set %0d reported twice", s));
+      seen[s] = 1;
+      if (int'(a[9:7]) != lowest[s])
+        fail($sformatf("set %0d event names way %0d, first corrupt way is %0d", s, a[9:7], lowest[s]
+             ));
+      if (i > 0) begin
+        bit [PA_W-1:0] b = ras_event_q[i-1][RASE_ADDR_LSB+:PA_W];
+        if (a[6:0] != b[6:0] + 7'd1) fail($sformatf("scrub went from set %0d to %0d", b[6:0], s));
+        if (ras_cycle_q[i] - ras_cycle_q[i-1] != interval)
+          fail($sformatf(
+               "scrub reads of sets %0d and %0d were %0d cycles apart",
+               b[6:0],
+               s,
+               ras_cycle_q[i] - ras_cycle_q[i-1]
+               ));
+      end
+    end
+    first = (ras_cycle_q.size() > 0) ? ras_cycle_q[0] - start : -1;
+    $display("[%0d] scrub: first event %0d cycles after enable", cycle, first);
+    if (first < 0 || first > interval + 8)
+      fail($sformatf("first scrub event %0d cycles after enable", first));
+  endtask
+
+  task automatic test_scrub();
+    repeat (50) @(posedge clk);
+    scrub_pass(24);
+    scrub_pass(9);
+    scrub_pass(2);
+  endtask
+
+  // A fill into a full set must keep the most recently used page
+  task automatic test_replace();
+    int c = 0;
+    int set = 37;
+    bit [35:0] page[$];
+    p_error = 0;
+
+    // Collect host pages of one set that can be loaded
+    for (int k = 1; k < 4000 && page.size() < 12; k++) begin
+      bit [35:0] v = (36'(k) << 7) | 36'(set);
+      map_t m = map_of(c, v);
+      if (m.present && m.size == SIZE_4K && m.gsize == SIZE_4K) page.push_back(v);
+    end
+    if (page.size() < 12) begin
+      fail("too few 4 KiB pages in one set");
+      return;
+    end
+
+    // Fill the six 4 KiB ways
+    for (int i = 0; i < 6; i++) begin
+      push_req(1, 0, c, page[i], ACC_LOAD, 0);
+      drain(3000);
+      if (!dir_done[1][0] || dir_serial[1][0] == 0) fail($sformatf("page %0d did not walk", i));
+    end
+    for (int i = 0; i < 6; i++) begin
+      push_req(1, 0, c, page[i], ACC_LOAD, 0);
+      drain(3000);
+      if (dir_serial[1][0] != 0) fail($sformatf("page %0d evicted while a way was free", i));
+    end
+    $display("[%0d] replace: six ways of set %0d filled", cycle, set);
+
+    // Touch one page, fill a new one, and look for both
+    for (int r = 0; r < 6; r++) begin
+      int pick = -1;
+      bit [35:0] recent;
+      bit [35:0] fresh = page[6+r];
+      int resident = 0;
+
+      // Pick a resident page, a different one each round
+      for (int k = 0; k < 6 + r && pick < 0; k++) begin
+        if (copies_of(c, page[(r+k)%(6+r)]) == 1) pick = (r + k) % (6 + r);
+      end
+      if (pick < 0) begin
+        fail("no resident page left");
+        return;
+      end
+      recent = page[pick];
+      push_req(1, 0, c, recent, ACC_LOAD, 0);
+      drain(3000);
+      if (dir_serial[1][0] != 0) fail($sformatf("resident page %0d missed", pick));
+      push_req(1, 0, c, fresh, ACC_LOAD, 0);
+      drain(3000);
+      if (dir_serial[1][0] == 0) fail($sformatf("new page %0d hit before its fill", 6 + r));
+      repeat (10) @(posedge clk);
+      if (copies_of(c, recent) != 1) fail($sformatf("most recently used page %0d evicted", pick));
+      if (copies_of(c, fresh) != 1) fail($sformatf("new page %0d not filled", 6 + r));
+      for (int i = 0; i < 6 + r + 1; i++) resident += copies_of(c, page[i]);
+      $display("[%0d] replace: round %0d kept page %0d, %0d pages resident", cycle, r, pick,
+               resident);
+      if (resident != 6) fail($sformatf("%0d pages resident in six ways", resident));
+
+      // Look the recent page up again
+      push_req(1, 0, c, recent, ACC_LOAD, 0);
+      drain(3000);
+      if (dir_serial[1][0] != 0) fail($sformatf("page %0d missed after the fill", pick));
+    end
+  endtask
+
   // Run
 
   initial begin
@@ -1155,7 +1322,8 @@ module tb_l2slice;
     csr_scrub_interval = 16'd1024;
 
     if (test_name == "parity") csr_scrub_interval = 16'd32;
-    if (test_name == "merge" || test_name == "align") begin
+    if (test_name == "merge" || test_name == "align" || test_name == "scrub" ||
+        test_name == "replace") begin
       traffic_on = 0;
       inv_on = 0;
     end
@@ -1163,10 +1331,12 @@ module tb_l2slice;
     apply_reset(3);
 
     case (test_name)
-      "merge":  test_merge();
-      "align":  test_align();
-      "sweep":  test_sweep();
-      "parity": test_parity();
+      "merge":   test_merge();
+      "align":   test_align();
+      "sweep":   test_sweep();
+      "parity":  test_parity();
+      "scrub":   test_scrub();
+      "replace": test_replace();
       "reset": begin
         for (int r = 0; r < 3; r++) begin
           repeat (3000 + $urandom % 3000) @(posedge clk);
