@@ -1,24 +1,101 @@
 #!/usr/bin/env bash
-# Reports setup timing of a synthesized netlist at the slow corner.
-# Usage: syn/sta.sh NETLIST [BUILD]
+# Slow-corner timing of a netlist
+# Usage: syn/sta.sh NETLIST [TOP]
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 netlist=$1
-build=${2:-full}
-libs=$(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" PST_BUILD="$build" \
-  print-WC_LIB_FILES 2>/dev/null | sed -n 's/^WC_LIB_FILES = //p')
-[ -n "$libs" ] || { echo "sta: no liberty files"; exit 1; }
+top=${2:-pst_top}
+[ -f "$netlist" ] || { echo "sta: no netlist $netlist"; exit 1; }
+
+# Take the corner's libraries from the flow
+libs=$(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+  print-WC_LIB_FILES 2>/dev/null | sed -n 's/^WC_LIB_FILES: //p')
+[ -n "$libs" ] || { echo "sta: no Liberty files for the WC corner"; exit 1; }
 
 script=$(mktemp /tmp/pst_sta.XXXXXX.tcl)
+trap 'rm -f "$script"' EXIT
 {
   for lib in $libs; do echo "read_liberty $lib"; done
-  echo "read_verilog $netlist"
-  echo "link_design pst_top"
-  echo "read_sdc $root/syn/constraint.sdc"
-  echo "report_checks -path_delay max -group_path_count 5 -format full_clock_expanded -digits 1"
-  echo "puts \"worst_slack [sta::worst_slack_cmd max]\""
-  echo "report_tns"
-  echo "exit"
+  cat <<EOF
+read_verilog $netlist
+link_design $top
+read_sdc $root/syn/constraint.sdc
+EOF
+  cat <<'EOF'
+# The synthesized reset net drives every control flop with no buffer tree, so its
+# recovery and removal checks mean nothing before placement. They are timed in layout.
+set_false_path -from [get_ports rst_n]
+
+set period [get_property [get_clocks clk] period]
+set near [expr {0.1 * $period}]
+puts "clock_period_ps $period"
+
+# Rank every endpoint
+set ends [find_timing_paths -path_delay max -group_path_count 1000000 \
+  -endpoint_path_count 1 -unique_paths_to_endpoint]
+puts "endpoints [llength $ends]"
+if {[llength $ends] == 0} { puts "sta: no timed endpoints"; exit 1 }
+
+# Sort the endpoints by the unit that holds them
+proc unit_of {pin} {
+  set parts [split [string map {"\\" ""} [get_full_name $pin]] "/"]
+  if {[llength $parts] == 1} { return "(ports)" }
+  if {[llength $parts] == 2} { return "(top level)" }
+  return [lindex $parts 0]
+}
+array set worst {}
+array set failing {}
+array set near_count {}
+array set count {}
+array set worst_end {}
+set tns 0.0
+foreach end $ends {
+  set slack [get_property $end slack]
+  set unit [unit_of [get_property $end endpoint]]
+  if {![info exists count($unit)]} {
+    set count($unit) 0
+    set failing($unit) 0
+    set near_count($unit) 0
+    set worst($unit) 1e30
+  }
+  incr count($unit)
+  if {$slack < 0} {
+    incr failing($unit)
+    set tns [expr {$tns + $slack}]
+  }
+  if {$slack < $near} { incr near_count($unit) }
+  if {$slack < $worst($unit)} {
+    set worst($unit) $slack
+    set worst_end($unit) $end
+  }
+}
+
+puts "== worst setup slack by unit (WC)"
+puts [format "%-28s %10s %8s %8s %10s" instance endpoints failing near worst_ps]
+set units [lsort -command {apply {{a b} {
+  upvar #0 worst w
+  expr {$w($a) < $w($b) ? -1 : ($w($a) > $w($b) ? 1 : 0)}
+}}} [array names worst]]
+foreach unit $units {
+  puts [format "%-28s %10d %8d %8d %10.1f" $unit $count($unit) $failing($unit) \
+    $near_count($unit) $worst($unit)]
+}
+puts [format "worst_slack %.1f" [get_property [lindex $ends 0] slack]]
+puts [format "tns %.1f" $tns]
+
+puts "== worst 20 endpoints"
+foreach end [lrange $ends 0 19] {
+  puts [format "%10.1f  %s -> %s" [get_property $end slack] \
+    [get_full_name [get_property $end startpoint]] [get_full_name [get_property $end endpoint]]]
+}
+
+puts "== worst path of every unit under [format %.0f $near] ps slack"
+foreach unit $units {
+  if {$worst($unit) >= $near} { continue }
+  puts "-- $unit"
+  sta::report_path_end $worst_end($unit)
+}
+puts "== end of timing report"
+EOF
 } >"$script"
 sta -no_splash -exit "$script"
-rm -f "$script"

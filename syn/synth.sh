@@ -1,19 +1,137 @@
 #!/usr/bin/env bash
-# Synthesizes the full-size design with the OpenROAD flow and reports timing at the slow corner.
+# Synthesis and slow-corner timing
+# Usage: syn/synth.sh [full|layout|l1tlb|l2slice|walk] [normal|reduced]
 set -euo pipefail
 cd "$(dirname "$0")/.."
 root=$PWD
-work=$root/build/synth
+build=${1:-full}
+size=${2:-normal}
+nickname=pst_$build$([ "$size" = reduced ] && echo _reduced || true)
+work=$root/build/synth/${nickname#pst_}
 mkdir -p "$work"
 cd "$work"
+command -v yosys >/dev/null && command -v sta >/dev/null && [ -n "${FLOW_HOME:-}" ] ||
+  { echo "synth: yosys, sta or FLOW_HOME missing"; exit 1; }
 
-echo "== synthesis of the full-size build"
-make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" PST_BUILD=full \
-  WORK_HOME="$work" synth 2>&1 | tee synth.log | grep -E "^\[|Error|ERROR" || true
+top=$(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" PST_BUILD="$build" \
+  PST_SIZE="$size" print-DESIGN_NAME 2>/dev/null | sed -n 's/^DESIGN_NAME: //p')
+[ -n "$top" ] || { echo "synth: unknown build $build"; exit 1; }
+results=$work/results/asap7/$nickname/base
+reports=$work/reports/asap7/$nickname/base
+netlist=$results/1_2_yosys.v
 
-netlist=$(ls "$work"/results/asap7/pst_full/base/1_synth.v 2>/dev/null || ls "$work"/results/asap7/pst_full/base/1_2_yosys.v)
-[ -f "$netlist" ] || { echo "synth: no netlist"; exit 1; }
+# Synthesize with the flow
+echo "== synthesis of the $build build, $size size (top $top), log in $work/synth.log"
+rm -f "$netlist"
+if ! TMPDIR=/tmp make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+  PST_BUILD="$build" PST_SIZE="$size" WORK_HOME="$work" NUM_CORES=2 "$netlist" >synth.log 2>&1; then
+  grep -E "ERROR|Error" synth.log | head -20
+  echo "synth: synthesis failed"
+  exit 1
+fi
+[ -f "$netlist" ] && [ -f "$reports/synth_stat.txt" ] || { echo "synth: no netlist or cell report"; exit 1; }
 
+# Count cells by unit
+echo "== cell count"
+python3 - "$reports/synth_stat.txt" "$top" <<'EOF' | tee cells.txt
+import re
+import sys
+
+stat_path, top = sys.argv[1], sys.argv[2]
+local = {}
+summary = {}
+module = None
+header = None
+for line in open(stat_path):
+    title = re.match(r"^=== (.*) ===$", line.strip())
+    if title:
+        module = title.group(1).lstrip("\\")
+        header = None
+        if module != "design hierarchy":
+            local[module] = {"cells": 0, "types": {}, "subs": {}}
+        continue
+    row = re.match(r"^\s+(\d+)\s+(\S+) (\s*)(\S+)\s*$", line)
+    if not row or module is None:
+        continue
+    count, indent, name = int(row.group(1)), len(row.group(3)), row.group(4).lstrip("\\")
+    if module == "design hierarchy":
+        if indent == 0 and name not in summary:
+            summary[name] = count
+        continue
+    if indent == 0:
+        header = name
+        if name == "cells":
+            local[module]["cells"] = count
+    elif header == "cells":
+        local[module]["types"][name] = count
+    elif header == "submodules":
+        local[module]["subs"][name] = count
+
+
+def kind(cell):
+    if cell.startswith("fakeram"):
+        return "macros"
+    if re.match(r"(DFF|ASYNC_DFF|SDF)", cell):
+        return "flops"
+    if re.match(r"(DHL|DLL)", cell):
+        return "latches"
+    return "logic"
+
+
+totals = {}
+
+
+def total(name):
+    if name not in totals:
+        figures = {"cells": local[name]["cells"], "flops": 0, "latches": 0, "macros": 0}
+        for cell, count in local[name]["types"].items():
+            if kind(cell) != "logic":
+                figures[kind(cell)] += count
+        for sub, count in local[name]["subs"].items():
+            for key, value in total(sub).items():
+                figures[key] += count * value
+        totals[name] = figures
+    return totals[name]
+
+
+# Check the sums against Yosys
+if top not in local:
+    sys.exit(f"cells: no section for {top}")
+whole = total(top)
+if summary.get(top) != whole["cells"]:
+    sys.exit(f"cells: summed {whole['cells']} cells but Yosys reports {summary.get(top)}")
+
+# Group instances by unit
+units = {}
+for sub, count in local[top]["subs"].items():
+    unit = sub.split("$")[0]
+    entry = units.setdefault(unit, {"instances": 0, "cells": 0, "flops": 0, "macros": 0, "largest": 0})
+    figures = total(sub)
+    entry["instances"] += count
+    entry["cells"] += count * figures["cells"]
+    entry["flops"] += count * figures["flops"]
+    entry["macros"] += count * figures["macros"]
+    entry["largest"] = max(entry["largest"], figures["cells"])
+print(f"{'unit':<16}{'instances':>10}{'cells':>10}{'largest':>10}{'flops':>10}{'macros':>8}")
+for unit, entry in sorted(units.items(), key=lambda item: -item[1]["cells"]):
+    print(f"{unit:<16}{entry['instances']:>10}{entry['cells']:>10}{entry['largest']:>10}"
+          f"{entry['flops']:>10}{entry['macros']:>8}")
+print(f"{'(top level)':<16}{1:>10}{local[top]['cells']:>10}")
+print(f"total cells {whole['cells']} flops {whole['flops']} latches {whole['latches']} macros {whole['macros']}")
+EOF
+grep -q "^total cells" cells.txt || { echo "synth: cell count incomplete"; exit 1; }
+
+# Time the netlist
 echo "== timing at the slow corner"
-"$root/syn/sta.sh" "$netlist" | tee sta.log
-grep -q "^worst_slack" sta.log || { echo "synth: timing report incomplete"; exit 1; }
+"$root/syn/sta.sh" "$netlist" "$top" >sta.log 2>&1 || true
+sed -n '/^clock_period_ps/,$p' sta.log
+for section in "== worst setup slack by unit" "^worst_slack" "== worst 20 endpoints" "== end of timing report"; do
+  grep -q "$section" sta.log || { echo "synth: timing report lacks '$section' (see $work/sta.log)"; exit 1; }
+done
+
+slack=$(awk '/^worst_slack/ {print $2}' sta.log)
+if awk -v s="$slack" 'BEGIN {exit !(s < 0)}'; then
+  echo "synth: setup not met at the slow corner, worst slack $slack ps"
+  exit 2
+fi
+echo "synth: setup met at the slow corner, worst slack $slack ps"

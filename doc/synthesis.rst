@@ -1,0 +1,285 @@
+Synthesis and layout
+====================
+
+Penstemon-TLB is synthesized and laid out with the OpenROAD flow scripts on
+the ASAP7 PDK. One clock (``clk``) serves the whole block at 450 MHz, a period
+of 2,222 ps. The flow reads the RTL of ``rtl/pst_full.f`` with the slang
+frontend, and ``syn/pst_sram_1p_asap7.v`` takes the place of
+``rtl/pst_sram_1p.v`` so that every RAM behind ``pst_sram_1p`` becomes
+``fakeram7_128x64`` macros. The flop arrays of the L1 TLBs, the walk caches
+and the miss queues stay in flops, because every entry is compared in one
+cycle.
+
+All settings are in ``syn/config.mk`` and ``syn/constraint.sdc``, and every
+build below uses the same two files.
+
+Builds
+------
+
+``PST_BUILD`` selects the top and its parameters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - ``PST_BUILD``
+     - Top
+     - Parameters
+   * - ``full``
+     - ``pst_top``
+     - ``NUM_CORES=8``, ``NUM_SLICES=4``, ``NUM_WALKERS=8``
+   * - ``layout``
+     - ``pst_top``
+     - ``NUM_CORES=2``, ``NUM_SLICES=2``, ``NUM_WALKERS=8``
+   * - ``l1tlb``
+     - ``pst_l1tlb``
+     - DTLB: ``ENTRIES=48``, ``NUM_PORTS=2``, ``IS_ITLB=0``
+   * - ``l2slice``
+     - ``pst_l2slice``
+     - ``NUM_CORES=2``
+   * - ``walk``
+     - ``pst_walk``
+     - ``NUM_SLICES=2``, ``NUM_WALKERS=8``
+
+Constraints
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Constraint
+     - Value
+     - Applies to
+   * - Clock period
+     - 2,222 ps
+     - ``clk``
+   * - Clock uncertainty
+     - 50 ps
+     - ``clk``
+   * - Input delay, maximum and minimum
+     - 600 ps, 50 ps
+     - every input but ``clk``, ``rst_n`` included
+   * - Output delay, maximum and minimum
+     - 600 ps, 50 ps
+     - every output
+
+The SDC holds no timing exception. The netlist timing run of ``make synth``
+adds one: ``set_false_path -from rst_n``. The synthesized reset net drives
+every control flop without a buffer tree, so its recovery and removal checks
+are meaningless before placement. The layout flow buffers the reset and times
+it with the SDC alone.
+
+Running synthesis
+-----------------
+
+``make synth`` runs ``syn/synth.sh full``. You can synthesize another build
+with ``syn/synth.sh layout`` (or ``l1tlb``, ``l2slice``, ``walk``). The work
+folder is ``build/synth/<build>/``, and the flow log is ``synth.log`` in it.
+The script runs the flow to the Yosys netlist (``SYNTH_HIERARCHICAL=1``, so
+every unit above the platform's keep size stays a module) and then OpenSTA on
+that netlist at the slow corner (WC) with the SDC. It prints:
+
+* the cell, flop and macro count of every unit instantiated by the top, and
+  the total, checked against the Yosys total,
+* the worst setup slack of every unit, with the number of failing endpoints
+  and of endpoints within 10 % of the period,
+* the worst slack and the total negative slack,
+* the 20 worst endpoints and the full worst path of every unit that is within
+  10 % of the period.
+
+The script exits with 1 when a step fails or a report section is missing, and
+with 2 when setup is not met. Note that the netlist is not placed, so wire
+delay is absent and high-fanout nets carry no buffers. The figures are a
+guide for the RTL, not a sign-off.
+
+Running layout
+--------------
+
+``make pnr`` runs ``syn/pnr.sh``. The layout build is too large to route in
+one piece on a machine of two cores and 24 GiB (see Results), so the script
+lays out its units one at a time at reduced sizes, as separate tops from the
+same config and SDC: ``walk``, ``l2slice`` and ``l1tlb``. You can name the
+units to run (``syn/pnr.sh walk``). The script copies ``rtl/`` and ``syn/``
+to ``build/pnr/src/`` first, so that edits made during a run of several hours
+do not reach it. Each unit runs the full flow in ``build/pnr/<unit>/`` to the
+final report at the slow and fast corners (``CORNERS = WC BC``). The script
+then checks the flow's metrics and fails a unit when any of these is missing
+or unmet:
+
+* worst setup slack at least 0 (``finish__timing__setup__ws``),
+* worst hold slack at least 0 (``finish__timing__hold__ws``),
+* no router DRC violation (``detailedroute__route__drc_errors``),
+* no antenna violation (``detailedroute__antenna__violating__nets``).
+
+Results
+-------
+
+The table gives the figures of the builds that finished. Each comes from
+the command in its first column, run on the RTL of this tree with the change
+to ``pst_l1tlb`` listed under Known issues. Slack is the worst setup slack at
+the slow corner on the unplaced netlist, and the target is 0 ps or more at
+2,222 ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 10 8 12 12 20
+
+   * - Command
+     - Cells
+     - Flops
+     - Macros
+     - Slack (ps)
+     - TNS (ps)
+     - Failing endpoints
+   * - ``syn/synth.sh l1tlb``
+     - 109,614
+     - 13,476
+     - 0
+     - -75.4
+     - -9,623.5
+     - 171 (target missed)
+   * - ``syn/synth.sh l2slice``
+     - 67,175
+     - 8,932
+     - 24
+     - 73.5
+     - 0
+     - 0
+   * - ``syn/synth.sh walk``
+     - 126,788
+     - 21,768
+     - 0
+     - 235.1
+     - 0
+     - 0
+
+Inside the DTLB, ``pst_l1_array`` holds 67,069 cells and 7,488 flops, and
+``pst_l1_missq`` holds 14,777 cells and 1,289 flops. Inside the slice,
+``pst_l2_mshr`` holds 25,778 cells and each of the eight ``pst_l2_check``
+instances 864.
+
+``make synth`` on the full-size design and ``syn/synth.sh layout`` were
+started but had not finished synthesis when these figures were taken, so no
+full-size or layout-build figure is given here.
+
+Layout decision
+~~~~~~~~~~~~~~~
+
+The layout build is laid out unit by unit at reduced sizes. Its units at
+their layout-build sizes are already 67,000 to 127,000 cells each (table
+above), and the whole build holds two DTLBs, two ITLBs, two slices and the
+walker besides the smaller units, so it is several hundred thousand cells.
+On ASAP7 about 60,000 cells take 18 GB to route and about 30,000 cells route
+in an hour, and a machine of two cores takes two to three times as long. By
+these figures the walker alone would need more memory than the machine has,
+and eight to twelve hours of routing. ``make pnr`` therefore uses
+``PST_SIZE=reduced``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 38 12 10 8 20
+
+   * - Unit
+     - Reduced parameters
+     - Cells
+     - Flops
+     - Macros
+     - Slack (ps)
+   * - ``walk``
+     - ``NUM_SLICES=2``, ``NUM_WALKERS=2``
+     - 34,288
+     - 6,126
+     - 0
+     - 410.6
+   * - ``l1tlb``
+     - ``ENTRIES=16``, ``NUM_PORTS=1``, ``IS_ITLB=1``
+     - 42,773
+     - 6,217
+     - 0
+     - 81.9
+   * - ``l2slice``
+     - ``NUM_CORES=2``, ``NUM_MSHRS=4``, ``NUM_WAITERS=8``
+     - 54,957
+     - 7,754
+     - 24
+     - 61.4
+
+These figures come from ``syn/synth.sh <unit> reduced``. The slice stays
+above the 40,000-cell guide even when reduced, because most of its cells are
+at its own level (32,351) and in its eight way checks, which the MSHR count
+does not change.
+
+The reduced units keep the pipeline stages of the full-size units, but
+their compare and select trees are shallower. The reduced L1 meets timing
+while the full-size DTLB does not, so a reduced layout that meets timing does
+not clear the full-size design. Wire lengths of the full-size arrays are not
+shown either.
+
+Timing findings
+---------------
+
+Each case below names the path as ``syn/synth.sh`` reports it, the logic on
+it and the RTL change that removes it. Input and output ports are budgeted
+600 ps of the cycle, which stands for the neighbouring unit's flop and wire.
+
+DTLB broadcast into the miss queue (failing)
+  ``sdn_bc_desc`` to ``u_missq/mq_state_q`` and ``u_missq/mreq`` in
+  ``pst_l1tlb``, -75.4 ps, 156 endpoints. The descriptor is matched against
+  all 48 entries (``l1_inv_now`` in ``pst_l1_array``), the result removes
+  entries from ``l1_hit_eff_s2`` and ``l1_any_s2``, and the stage-2 hit then
+  decides the miss-queue allocation. Keep the same-cycle drop out of the
+  allocation. Let ``l1_any_s2`` come from ``s2_hit_vec & ~l1_chg_q`` alone,
+  apply ``l1_inv_now`` only to the response valid, and send a hit that the
+  descriptor removes to the replay slot. The alternative is to register
+  ``sdn_bc_valid`` and ``sdn_bc_desc`` in the L1 and acknowledge one cycle
+  later, which the shootdown epoch rule must then allow.
+
+DTLB broadcast into the used bits (failing)
+  ``sdn_bc_desc`` to ``u_array/l1_used_q`` in ``pst_l1tlb``, -14.9 ps,
+  15 endpoints. The same match reaches ``l1_used_set`` through
+  ``l1_hit_eff_s2`` and the stage-2 hit (``s2_used``). After the change
+  above, set the used bits from ``s2_hit_vec & ~l1_chg_q`` and the
+  permission result, without ``l1_inv_now``. An entry that the descriptor
+  covers is cleared in the same cycle, so its used bit no longer matters.
+
+Slice return notice (within 10 % of the period)
+  ``l2_addr_s2`` to the ``ret_pre_dest`` and ``ret_pre_mqid`` outputs of
+  ``pst_l2slice``, 73.5 ps. The S2 compare and check (``g_check``) give
+  ``l2_hit_s2``, which selects between the hit and a forwarded walk result
+  for the notice, and ``pst_xbar`` arbitrates on the notice in the same
+  cycle. Select ``ret_pre_dest`` and ``ret_pre_mqid`` with ``l2_lk_s2``, which
+  is decoded straight from S2 flops, and let a forward fire only while S2 holds no lookup, so that only
+  ``ret_pre_valid`` waits for the compare.
+
+The walker meets timing with 235.1 ps. Its worst path runs from
+``csr_walk_timeout`` to ``cancel_ctx`` through logic only, so it uses the
+budgets of two ports.
+
+Known issues
+------------
+
+* ``pst_l1tlb`` declares its functions (``make_pa``, ``perm_ok``,
+  ``ok_answer``, ``fault_answer``) without ``automatic``. Yosys then shares
+  their variables between the always blocks that call them, which gives 79
+  latches and multiple drivers on ``l1_data_s2``, and synthesis stops at its
+  final check. With ``function automatic`` the unit synthesizes cleanly, and
+  the figures above were taken that way.
+* ``pst_walk_step`` uses ``global`` as a name, which is a SystemVerilog
+  keyword. ``syn/config.mk`` reads the RTL as Verilog-2005 to avoid it.
+* The DTLB misses timing at the slow corner (see Timing findings).
+* The full-size and layout-build synthesis runs did not finish, so their
+  cell counts and timing are not yet measured.
+* The first ``make pnr`` run of the reduced walker had passed floorplan
+  (setup slack 410.6 ps, hold slack -42.8 ps before clock tree synthesis)
+  and global placement, and was resizing after placement when these figures
+  were written, so no routed result exists yet. The reduced slice and L1
+  have not been laid out.
+* The reduced slice (54,957 cells) is above the 40,000-cell guide, so its
+  layout may take several hours and most of the machine's memory.
+* A DTLB at full size is 109,614 cells, 67,069 of them in
+  ``pst_l1_array``. With eight DTLBs and eight ITLBs the full-size design is
+  estimated at well over one million cells, and its synthesis had not
+  finished after 40 minutes on a shared machine.
+* Netlist timing has no wire delay and no buffering of high-fanout nets.
+  Hold is checked only in layout.
