@@ -96,8 +96,10 @@ First review
      - high
      - Parity of every entry is checked in stage 1 beside the compare.
        Stage 2 is the select and permission check.
-     - ``make synth`` timing of the full design with the ``pst_l1tlb``
-       stage-2 path, not yet run
+     - ``syn/synth.sh l1tlb``: the DTLB misses by 75.4 ps at the slow
+       corner. The failing path now starts at the same-cycle descriptor match
+       and ends in the miss-queue allocation, and it is listed as a known
+       issue with its fix.
    * - 9
      - Dropping ready when the fill arrives frees a slot two cycles later,
        so the L2-hit fill answers in cycle 10. Slice S2 is also at the edge
@@ -107,7 +109,7 @@ First review
        2, and the slice announces a return from S2 so the L1 can drop ready
        in time. ``make synth`` must confirm that S2 fits one cycle.
      - ``top_perf_l2`` (port idle and hits every cycle),
-       ``l1tlb_dtlb_directed``. ``make synth`` for the timing of slice S2
+       ``l1tlb_dtlb_directed``. ``syn/synth.sh l2slice``: S2 meets timing by 73.5 ps
    * - 10
      - Serial invalidations take about 12 cycles each, so when eight cores
        issue at once the eighth completes near cycle 96.
@@ -145,7 +147,9 @@ First review
      - low
      - None in the architecture. Whether the layout runs whole or unit by
        unit from one config and SDC is decided from the first synthesis.
-     - ``make synth`` cell count of the layout build, not yet run
+     - ``syn/synth.sh`` per unit: the DTLB alone is 109,614 cells, the
+       slice 67,175 and the walker 126,788, so the layout runs unit by unit
+       at reduced sizes (``doc/synthesis.rst``). No layout has completed.
 
 Second review
 -------------

@@ -34,3 +34,7 @@ Penstemon-TLB documentation
      - Error reporting
    * - ``models.rst``
      - Protocol models
+   * - ``test_plan.rst``
+     - Test plan, cover points and coverage results
+   * - ``synthesis.rst``
+     - Synthesis, timing and layout

@@ -112,14 +112,115 @@ frontend on `PATH`. `.ci/run` checks for them and calls `make ci`.
 | `make coverage` | line and branch coverage of the RTL over the tests |
 | `make mutants` | runs the mutation table `dv/mutants.tsv` |
 | `make synth` | synthesis and slow-corner timing of the full-size design |
-| `make pnr` | the OpenROAD flow on the 2-core, 2-slice build (`NUM_CORES=2`, `NUM_SLICES=2`, from the same config and SDC) |
+| `make pnr` | the OpenROAD flow, unit by unit at reduced sizes from the one config and SDC, because the 2-core, 2-slice build is too large to route here (see `doc/synthesis.rst`) |
 
 `make test FILTER=walk` runs only the tests whose names contain `walk`.
 
 ## Measured results
 
-RESULTS_PLACEHOLDER
+Each figure below is printed as a `PERF` line by the named test, which
+`make test` runs. The top-level figures are from the full-size build (8
+cores, 4 slices, 8 walkers).
+
+| figure | target | measured | test |
+|---|---|---|---|
+| L1 hit latency | 2 cycles | 2 cycles | `top_perf_l1` |
+| L1 hits per port per cycle | 1 | 1.000 | `top_perf_l1` |
+| L2-hit fill latency, port idle | 9 cycles | 9 cycles | `top_perf_l2` |
+| L2-hit fill latency, hits every cycle on the port | 9 cycles | 9 cycles | `top_perf_l2` |
+| nested walks per 100 cycles, 60-cycle memory, warm walk caches, 64 MiB random footprint, hits at full rate | 4 | 4.98 | `top_perf_walk` |
+| single-page invalidation, every lookup port busy, walks in flight | 48 cycles | 9 cycles | `top_perf_inv` |
+| eight INVLPGs issued in one cycle | 48 cycles | 16 cycles | `top_perf_inv` |
+| nested walks per 100 cycles, walker alone | 4 | 5.32 | `walk_perf` |
+
+The walk figures are measured with the accessed bits and access flags of the
+benchmark's tables set in advance, as `doc/interface.rst` states, so those
+walks issue no updates.
+
+Other results:
+
+| check | result | command |
+|---|---|---|
+| lint, both builds | clean (waivers with reasons) | `make lint` |
+| elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
+| shootdown proof at 2 cores, 2 slices | exactly-once completion, old-fill gate, one epoch advance per batch proved (abc pdr); completion within 17 cycles of acceptance under the proof's agent bounds | `make formal` |
+| line and branch coverage of the RTL | 99.0 % lines, 98.6 % branches (procedural code), 64 of 65 cover points hit, one waived | `make coverage` |
+| mutation table, 30 deliberate test bugs | 24 killed; the survivors are listed below | `make mutants` |
+| protocol models | 19 model configurations give their expected result | `make model` (outside CI) |
+| slow-corner timing, unplaced, per unit at layout size | DTLB -75.4 ps, L2 slice +73.5 ps, walker +235.1 ps | `syn/synth.sh l1tlb`, `syn/synth.sh l2slice`, `syn/synth.sh walk` (see `doc/synthesis.rst`) |
+
 
 ## Known issues
 
-KNOWN_PLACEHOLDER
+Each line is a failing test, a missed target, an unbuilt feature or a known
+weakness, with its reason.
+
+- `top_random` and `top_random_b` (full size) are listed in
+  `dv/known_failures.txt`. On some seeds the reference model rejects a
+  host-mode translation that comes from another address space's global page,
+  which the specification allows. The model builds translations only from the
+  lookup's own tables. Both passed in the last `make test` run.
+- Timing at 450 MHz is missed in the DTLB by 75.4 ps at the slow corner
+  (`syn/synth.sh l1tlb`, unplaced). The path runs from the shootdown
+  descriptor through the same-cycle match against all 48 entries into the
+  stage-2 hit and the miss-queue allocation. The fix (keep the same-cycle
+  match off the allocation path and replay a killed hit) is described in
+  `doc/synthesis.rst` and not yet made.
+- The L2 slice meets timing by only 73.5 ps at the slow corner on the S2 path
+  to `ret_pre_dest`, and the crossbar's return arbitration behind it has not
+  been timed with it.
+- `make synth` of the full-size design did not finish in the time available,
+  so no full-size cell count or timing figure exists yet. The figures above
+  are per unit.
+- `make pnr` has not completed a layout. A run of the reduced walker was
+  stopped after placement. The 2-core, 2-slice build is several hundred
+  thousand cells, so layout runs unit by unit at reduced sizes.
+- The walk caches are large (about 206,000 generic cells and 27,700 flops
+  before mapping), because every entry of the three 64-entry structures has its
+  own invalidation comparators.
+- An L2 entry is 150 bits, so each way needs three `fakeram7_128x64` macros
+  (24 per slice).
+- The cover point `c_old_fill_gate` is unhit at the top level and waived in
+  `dv/coverage_waivers.txt`. No top-level test holds an old fill while a
+  command waits between batches. The gate is tested by `sdn_directed` and
+  proved in `formal/sdn`.
+- Coverage counts procedural code only. Continuous assignments are not
+  measured, so the figure overstates how much logic was exercised.
+- CI runs lint, test, elab, formal, mutants and coverage, which takes about
+  an hour on an eight-core machine, past the half-hour aim. The coverage run
+  rebuilds every testbench with instrumentation.
+- A missed L2 lookup has no proven bound on the wait for an MSHR, because newer
+  misses can take each freed MSHR first. In the random top-level tests some
+  lookups were answered 14,000 to 25,000 cycles after acceptance, with most
+  of the traffic walking faulting pages that are never cached. This has not
+  been analysed further.
+- An L1 replay that enters stage 1 in a notice cycle and then hits delays that
+  fill's answer by one or two cycles, past the nine-cycle figure. This is rare
+  and not measured.
+- Parity events can be undercounted: the L1 merges events while one is
+  waiting to go out, the L2 raises one event per read that finds corrupt
+  entries, and each walk-cache structure queues at most seven.
+- Parity detects single-bit flips. Two flips in one word go undetected.
+- A walk times out only while it waits on an accepted read or update. A read
+  or update that the memory port never accepts holds its context.
+- The walker fills only the deepest S1WC entry and the deepest S2WC entry of
+  each walk.
+- `pst_walk.v` holds about 650 lines of logic, past the 600-line guide for a
+  split.
+- An acknowledgment from an agent before the last descriptor of a batch (a
+  breach of the unit contract) hangs that batch in `pst_sdn`. The checker
+  `pst_sdn_sva` flags it.
+- The APB decode of `pst_csr` drives about 390 loads and has not been timed
+  after buffering.
+- RAS counters show events up to two cycles late, and a counter clear also
+  discards the previous cycle's events.
+- The Murphi models are small (one context, two pages, one or two filters and
+  MSHRs, no faults or updates), and the sweep bound was checked at one and two
+  sets only. `doc/models.rst` lists what they leave out.
+- The reference model accepts bus, timeout, retry and exclusive-support
+  errors whenever a random test enables them, without tying each to its walk.
+  The directed tests check the exact errors.
+- Later work, not built: five-level guest paging, 16 KiB and 64 KiB host
+  granules, stage-2 dirty logging, sequential-miss prefetch, per-VMID L2
+  partitioning and walk cancellation on a pipeline flush.
+
