@@ -253,6 +253,12 @@ to the unit.
        first cycle after reset
    * - ``walk_perf``
      - Nested walk rate with 60-cycle memory and warm walk caches
+   * - ``walk_vmids``
+     - Two VMIDs whose stage-2 tables map the same IPA to different pages,
+       walked in both orders and concurrently
+   * - ``walk_ntlb_fills``
+     - Every NTLB fill compared with the stage-2 tables of its VMID, for
+       walks that start from an S1WC hit, at every pair of page sizes
 
 Results
 -------

@@ -853,6 +853,144 @@ always @(posedge clk) begin
   end
 end
 
+// Second nested context, stage-2 table of its own
+ctx_t vctx;
+bit   check_ntlb_fills = 0;
+int   ntlb_fills_checked = 0;
+
+task automatic build_second_vm();
+  vctx.mode = 1;
+  vctx.vmid = 16'h0;
+  vctx.tagid = 12'h4;
+  vctx.s2root = alloc_pa();
+  g_s2root = vctx.s2root;
+  g_nested = 1;
+  vctx.s1root = alloc_gtable();
+endtask
+
+// Map one VA of a context to an IPA, backed by its own stage-2 page
+function automatic bit [35:0] map_shared_ipa(ctx_t c, bit [35:0] ipa, int gsize, int ssize);
+  bit [35:0] va = new_va(gsize);
+  g_s2root = c.s2root;
+  g_nested = 1;
+  gmap(c.s1root, va, ipa, gsize, GL_ALL);
+  hmap(c.s2root, ipa, new_pa(ssize), ssize, HL_S2);
+  return va;
+endfunction
+
+// Two VMIDs whose stage-2 tables map the same IPA to different pages
+task automatic t_vmids();
+  build_second_vm();
+  check_ntlb_fills = 1;
+  for (int ss = 0; ss < 3; ss++) begin
+    for (int order = 0; order < 2; order++) begin
+      ctx_t first = order ? nctx : vctx;
+      ctx_t second = order ? vctx : nctx;
+      bit [35:0] ipa = new_ipa(ss);
+      bit [35:0] va_first = map_shared_ipa(first, ipa, 0, ss);
+      bit [35:0] va_second = map_shared_ipa(second, ipa, 0, ss);
+      ref_t r1 = ref_walk(1, first.s1root, first.s2root, va_first, 1, 0);
+      ref_t r2 = ref_walk(1, second.s1root, second.s2root, va_second, 1, 0);
+      $display("vmids: stage-2 size %0d, VMID %0d then VMID %0d", ss, first.vmid, second.vmid);
+      if (r1.status != 0 || r2.status != 0 || r1.ppn == r2.ppn) fail("vmids setup");
+
+      // Warm the walk caches in one VMID, then walk the same IPA in the other
+      single(first, va_first, 1, 0);
+      single(first, va_first, 1, 0);
+      single(second, va_second, 1, 0);
+      single(second, va_second, 1, 0);
+      single(first, va_first, 1, 0);
+    end
+  end
+
+  // Interleave both VMIDs on the same IPAs
+  $display("vmids: concurrent walks of both VMIDs");
+  begin
+    bit [35:0] va_a[$];
+    bit [35:0] va_b[$];
+    for (int k = 0; k < 8; k++) begin
+      bit [35:0] ipa = new_ipa(0);
+      va_a.push_back(map_shared_ipa(nctx, ipa, 0, 0));
+      va_b.push_back(map_shared_ipa(vctx, ipa, 0, 0));
+    end
+    for (int n = 0; n < 200; n++) begin
+      int k = $urandom_range(0, 7);
+      if ($urandom_range(0, 1)) issue(nctx, va_a[k], 1, 0);
+      else issue(vctx, va_b[k], 1, 0);
+    end
+    drain();
+  end
+  check_ntlb_fills = 0;
+  $display("vmids: %0d NTLB fills checked", ntlb_fills_checked);
+  if (ntlb_fills_checked == 0) fail("no NTLB fill was checked");
+endtask
+
+// Every NTLB fill against the stage-2 tables, with S1WC hits on the path
+task automatic t_ntlb_fills();
+  build_second_vm();
+  check_ntlb_fills = 1;
+  for (int gs = 0; gs < 3; gs++) begin
+    for (int ss = 0; ss < 3; ss++) begin
+      for (int v = 0; v < 2; v++) begin
+        ctx_t c = v ? vctx : nctx;
+        bit [35:0] va = map_nested_at(c, new_va(gs), gs, ss, GL_ALL, HL_S2);
+        $display("ntlb_fills: VMID %0d guest size %0d stage-2 size %0d", c.vmid, gs, ss);
+
+        // Repeat walks in one region so that later ones start from the S1WC
+        for (int j = 0; j < 6; j++) single(c, mapped_page(c, va, gs), $urandom_range(0, 2), 0);
+      end
+    end
+  end
+  check_ntlb_fills = 0;
+  $display("ntlb_fills: %0d NTLB fills checked", ntlb_fills_checked);
+  if (ntlb_fills_checked == 0) fail("no NTLB fill was checked");
+endtask
+
+// Check an NTLB fill against the stage-2 table of its VMID
+always @(posedge clk) begin
+  if (rst_n && check_ntlb_fills && ntlb_fill_valid) begin
+    bit [15:0] vmid;
+    bit [35:0] ipa;
+    bit [35:0] ppn;
+    int size;
+    bit [2:0] perm;
+    bit [2:0] mt;
+    hres_t h;
+    bit [35:0] want_ppn;
+    bit [2:0] want_perm;
+    vmid = ntlb_fill[NTF_VMID_LSB+:VMID_W];
+    ipa = ntlb_fill[NTF_IPA_LSB+:PN_W];
+    ppn = ntlb_fill[NTF_PPN_LSB+:PN_W];
+    size = int'(ntlb_fill[NTF_SIZE_LSB+:SIZE_W]);
+    perm = ntlb_fill[NTF_PERM_LSB+:3];
+    mt = ntlb_fill[NTF_MT_LSB+:MT_W];
+    h = hwalk((vmid == vctx.vmid) ? vctx.s2root : nctx.s2root, ipa, 1);
+    want_ppn = h.pa4k & ~size_mask(h.size);
+    want_perm = {h.x, h.w, h.r};
+    ntlb_fills_checked++;
+    if (vmid != vctx.vmid && vmid != nctx.vmid)
+      fail($sformatf("NTLB fill for unknown VMID %0d", vmid));
+    else if (h.fault)
+      fail($sformatf("NTLB fill VMID %0d IPA %h: stage 2 does not map it", vmid, ipa));
+    else if (h.size != size || (ipa & size_mask(
+            size
+        )) != 0 || ppn != want_ppn || perm != want_perm || mt != h.mt)
+      fail($sformatf(
+           "NTLB fill VMID %0d IPA %h: ppn %h size %0d perm %b mt %0d, tables give %h %0d %b %0d",
+           vmid,
+           ipa,
+           ppn,
+           size,
+           perm,
+           mt,
+           want_ppn,
+           h.size,
+           want_perm,
+           h.mt
+           ));
+  end
+end
+
 task automatic run_test(string name);
   case (name)
     "modes": t_modes();
@@ -866,6 +1004,8 @@ task automatic run_test(string name);
     "random": t_random(3000);
     "perf": t_perf();
     "reset": t_reset();
+    "vmids": t_vmids();
+    "ntlb_fills": t_ntlb_fills();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
