@@ -303,6 +303,9 @@ sound entries can both hit one lookup.
    * - ``l1tlb_dtlb_multihit``, ``l1tlb_itlb_multihit``
      - An entry copied over a second one, which must be found, cleared and
        refetched
+   * - ``l1tlb_dtlb_victim_hit``, ``l1tlb_itlb_victim_hit``
+     - A lookup accepted in the cycle a fill replaces the entry it would hit,
+       which must miss and be answered with its own translation
 
 The following figures are measured by ``make test`` in the directed tests.
 

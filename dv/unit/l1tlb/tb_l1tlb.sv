@@ -9,6 +9,8 @@ module tb_l1tlb;
 
   localparam NP = NUM_PORTS;
   localparam NCTX = 8;
+  // VPN field of an array tag
+  localparam TAG_VPN_LSB = 67;
 
   // Clock and reset
   // Assert reset with an edge before the clock starts, so the asynchronous
@@ -449,6 +451,7 @@ module tb_l1tlb;
   int cov_fill_replay = 0;
   int cov_notice_block = 0;
   int cov_peer_join = 0;
+  int last_fill_cyc = -1;
 
   function automatic void fail(string msg);
     errors++;
@@ -681,6 +684,7 @@ module tb_l1tlb;
       if (mreq_valid && mreq_ready) model_mreq(mreq);
       // Fills close their miss-queue ID
       if (fill_valid) begin
+        last_fill_cyc = cyc;
         mq_open[fill_mqid] = 0;
         if (fill_cur.is_err) err_sent[fill_cur.ekey] = cyc;
       end
@@ -1358,6 +1362,81 @@ module tb_l1tlb;
     fixed_latency = 0;
   endtask
 
+  // Hit on the entry that a fill replaces in the same cycle
+  task automatic test_victim_hit();
+    bit [CTX_W-1:0] c;
+    bit [47:0] resident[$];
+    bit [47:0] va;
+    bit [47:0] vb;
+    int t0;
+    int ta;
+    int tb;
+    int victim;
+    int fill_cyc;
+    c = ctx_pool[2];
+    csr_ctx = c;
+    fixed_latency = 1;
+    repeat (3) @(posedge clk);
+
+    // Fill every entry with its own page
+    $display("directed: filling %0d entries", ENTRIES);
+    for (int i = 0; i < ENTRIES; i++) begin
+      va = find_page(c, 2, 20);
+      resident.push_back(va);
+      t0 = push_req(0, va, ACC_LOAD, 0);
+      wait_tag(t0, 200);
+      drain(200);
+    end
+    repeat (4) @(posedge clk);
+
+    // Find the next victim and the page it holds
+    victim = -1;
+    for (int i = ENTRIES - 1; i >= 0; i--) if (!dut.u_array.l1_used_q[i]) victim = i;
+    for (int i = ENTRIES - 1; i >= 0; i--) if (!dut.u_array.l1_vld_q[i]) victim = i;
+    if (victim < 0 || !dut.u_array.l1_vld_q[victim]) begin
+      fail("array not full with a used flag clear after the fills");
+      fixed_latency = 0;
+      return;
+    end
+    va = 0;
+    foreach (resident[i])
+      if (dut.u_array.l1_tag_q[victim][TAG_VPN_LSB+:PN_W] == resident[i][47:12]) va = resident[i];
+    if (va == 0) begin
+      fail($sformatf("no known page in victim entry %0d", victim));
+      fixed_latency = 0;
+      return;
+    end
+    $display("  victim entry %0d holds va %0h", victim, va);
+
+    // Miss on a new page, then look up the victim page in the fill cycle
+    $display("directed: hit on the victim entry in the fill cycle");
+    vb = find_page(c, 2, 21);
+    tb = push_req(0, vb, ACC_LOAD, 0);
+    t0 = cyc;
+    while (!fill_next_v) begin
+      @(posedge clk);
+      if (cyc - t0 > 200) begin
+        fail("no notice for the new page");
+        fixed_latency = 0;
+        return;
+      end
+    end
+    ta = push_req(NP - 1, va + 48'h18, ACC_LOAD, 0);
+    repeat (2) @(posedge clk);
+    fill_cyc = last_fill_cyc;
+    if (dut.u_array.l1_tag_q[victim][TAG_VPN_LSB+:PN_W] != vb[47:12])
+      fail($sformatf("fill of va %0h not written over victim entry %0d", vb, victim));
+    wait_tag(tb, 200);
+    wait_tag(ta, 200);
+    $display("  fill cycle %0d, lookup accepted %0d, latency %0d", fill_cyc, res_acc_cyc[ta],
+             res_lat[ta]);
+    if (res_acc_cyc[ta] != fill_cyc) fail("victim lookup not accepted in the fill cycle");
+    if (res_rsp[ta].status != STATUS_OK) fail("victim lookup not translated");
+    if (res_lat[ta] == 2) fail("hit returned from an entry written after its read");
+    drain(400);
+    fixed_latency = 0;
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     else void'($urandom(seed));
@@ -1392,6 +1471,7 @@ module tb_l1tlb;
       "directed": test_directed();
       "multihit": test_multihit();
       "kill": test_kill();
+      "victim_hit": test_victim_hit();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -145,7 +145,7 @@ Other results:
 | elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
 | shootdown proof at 2 cores, 2 slices | exactly-once completion, old-fill gate, one epoch advance per batch proved (abc pdr); completion within 17 cycles of acceptance under the proof's agent bounds | `make formal` |
 | line and branch coverage of the RTL | 99.0 % lines, 98.6 % branches (procedural code), 64 of 65 cover points hit, one waived | `make coverage` |
-| mutation table, 30 deliberate test bugs | 24 killed; the survivors are listed below | `make mutants` |
+| mutation table, 30 deliberate test bugs | 28 killed, one proved equivalent, one waived (`dv/mutants_survivors.txt`) | `make mutants` |
 | protocol models | 19 model configurations give their expected result | `make model` (outside CI) |
 | slow-corner timing, unplaced, per unit at layout size | DTLB -75.4 ps, L2 slice +73.5 ps, walker +235.1 ps | `syn/synth.sh l1tlb`, `syn/synth.sh l2slice`, `syn/synth.sh walk` (see `doc/synthesis.rst`) |
 
@@ -220,6 +220,13 @@ weakness, with its reason.
 - The reference model accepts bus, timeout, retry and exclusive-support
   errors whenever a random test enables them, without tying each to its walk.
   The directed tests check the exact errors.
+- Two mutation rows survive. Row 16 was proved equivalent by a scratch eqy
+  run whose script is not in the repository, and row 28 is waived on an
+  argument because its eqy run left 17 partitions undecided.
+- Three AXI memory models exist (`dv/tb/pst_tb_axi_mem.sv` for the top level,
+  and one each in the walker and the memory-port unit testbenches). The top-level
+  one is kept separate so that the reference side is written apart from the
+  design, but the two unit models could be merged.
 - Later work, not built: five-level guest paging, 16 KiB and 64 KiB host
   granules, stage-2 dirty logging, sequential-miss prefetch, per-VMID L2
   partitioning and walk cancellation on a pipeline flush.
