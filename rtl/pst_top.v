@@ -318,8 +318,8 @@ module pst_top (
 
   // Register block
   pst_csr #(
-      .NUM_CORES(NUM_CORES),
-      .NUM_SLICES(NUM_SLICES),
+      .NUM_CORES  (NUM_CORES),
+      .NUM_SLICES (NUM_SLICES),
       .NUM_WALKERS(NUM_WALKERS)
   ) u_csr (
       .clk(clk),
@@ -370,10 +370,10 @@ module pst_top (
       assign dtlb_req_acc[ACC_W+:ACC_W] = lk_req_write[DPORT+1] ? ACC_STORE : ACC_LOAD;
 
       pst_l1tlb #(
-          .ENTRIES(ITLB_ENTRIES),
+          .ENTRIES  (ITLB_ENTRIES),
           .NUM_PORTS(1),
-          .CORE_ID(core),
-          .IS_ITLB(1)
+          .CORE_ID  (core),
+          .IS_ITLB  (1)
       ) u_itlb (
           .clk(clk),
           .rst_n(rst_n),
@@ -418,10 +418,10 @@ module pst_top (
       );
 
       pst_l1tlb #(
-          .ENTRIES(DTLB_ENTRIES),
+          .ENTRIES  (DTLB_ENTRIES),
           .NUM_PORTS(2),
-          .CORE_ID(core),
-          .IS_ITLB(0)
+          .CORE_ID  (core),
+          .IS_ITLB  (0)
       ) u_dtlb (
           .clk(clk),
           .rst_n(rst_n),

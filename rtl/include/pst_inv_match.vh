@@ -137,12 +137,11 @@ function automatic pst_inv_covers_s2wc;
   reg [INV_TYPE_W-1:0] d_type;
   reg vmid_eq;
   begin
-    d_type = desc[INVD_TYPE_LSB+:INV_TYPE_W];
+    d_type  = desc[INVD_TYPE_LSB+:INV_TYPE_W];
     vmid_eq = (desc[INVD_VMID_LSB+:VMID_W] == e_vmid);
     case (d_type)
       INV_S2_IPA:
-      pst_inv_covers_s2wc = vmid_eq &&
-          pst_page_in_level(desc[INVD_PAGE_LSB+:PN_W], e_ipa, e_level);
+      pst_inv_covers_s2wc = vmid_eq && pst_page_in_level(desc[INVD_PAGE_LSB+:PN_W], e_ipa, e_level);
       INV_S2_VMID: pst_inv_covers_s2wc = vmid_eq;
       default: pst_inv_covers_s2wc = 1'b0;
     endcase
@@ -161,7 +160,7 @@ function automatic pst_inv_covers_ntlb;
   reg [INV_TYPE_W-1:0] d_type;
   reg vmid_eq;
   begin
-    d_type = desc[INVD_TYPE_LSB+:INV_TYPE_W];
+    d_type  = desc[INVD_TYPE_LSB+:INV_TYPE_W];
     vmid_eq = (desc[INVD_VMID_LSB+:VMID_W] == e_vmid);
     case (d_type)
       INV_S2_IPA:
@@ -217,7 +216,8 @@ function automatic pst_epoch_accept;
   reg [EPOCH_W-1:0] delta;
   begin
     delta = fill_epoch - cur_epoch;
-    if (delta == {EPOCH_W{1'b0}} || delta == {{(EPOCH_W - 1) {1'b0}}, 1'b1}) pst_epoch_accept = 1'b1;
+    if (delta == {EPOCH_W{1'b0}} || delta == {{(EPOCH_W - 1) {1'b0}}, 1'b1})
+      pst_epoch_accept = 1'b1;
     else if (delta == {EPOCH_W{1'b1}}) pst_epoch_accept = last_single && !last_covers;
     else pst_epoch_accept = 1'b0;
   end
