@@ -2,12 +2,12 @@ Design review
 =============
 
 The architecture was reviewed against the requirements before design work.
-The reviewers worked concrete cases through it step by step, recomputed its
-budgets, and reported only faults they could show with a failing case. A
-second review of the revised architecture then looked at contexts,
-walk-cache coverage, the epoch protocol and walk restarts. Every finding below was fixed in
-the architecture as ``doc/architecture.rst`` and ``doc/interface.rst`` now
-describe it, except where the row gives a reason.
+Concrete cases were worked through it step by step, its budgets were
+recomputed, and only faults that could be shown with a failing case were
+reported. A second review of the revised architecture then looked at
+contexts, walk-cache coverage, the epoch protocol and walk restarts. Every
+finding below was fixed in the architecture as ``doc/architecture.rst`` and
+``doc/interface.rst`` now describe it, except where the row gives a reason.
 
 The last column names the test or run that covers each finding. A row that
 says "test not yet landed" or "not yet run" has no result yet.
