@@ -98,9 +98,11 @@ review `doc/design_review.rst` and the test plan `doc/test_plan.rst`.
 
 ## Running
 
-The test command is `make ci`, which runs `make lint`, `make test` and
-`make elab`. It needs Verilator 5.052, slang and Yosys with the slang
-frontend on `PATH`. `.ci/run` checks for them and calls `make ci`.
+The test command is `make ci`, which runs `make lint`, `make test`,
+`make elab`, `make formal`, `make mutants` and `make coverage`. It needs
+Verilator 5.052 (with `verilator_coverage`), slang, Yosys with the slang
+frontend and SymbiYosys on `PATH`. `.ci/run` checks for them and calls
+`make ci`.
 
 | target | what it does |
 |---|---|
