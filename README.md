@@ -188,9 +188,11 @@ weakness, with its reason.
   proved in `formal/sdn`.
 - Coverage counts procedural code only. Continuous assignments are not
   measured, so the figure overstates how much logic was exercised.
-- CI runs lint, test, elab, formal, mutants and coverage, which takes about
-  an hour on an eight-core machine, past the half-hour aim. The coverage run
-  rebuilds every testbench with instrumentation.
+- CI runs lint, test, elab, formal, mutants and coverage. On an eight-core
+  machine lint, test, elab and formal took 16 minutes. The mutation and
+  coverage runs rebuild testbenches and were not timed end to end in one CI
+  run; separate runs took about 18 and 30 minutes on a loaded machine, so
+  the whole run is likely past the half-hour aim.
 - A missed L2 lookup has no proven bound on the wait for an MSHR, because newer
   misses can take each freed MSHR first. In the random top-level tests some
   lookups were answered 14,000 to 25,000 cycles after acceptance, with most
