@@ -907,6 +907,7 @@ module tb_top;
 
     `include "pst_top_tests.svh"
     `include "pst_top_tests_bound.svh"
+    `include "pst_top_tests_spec.svh"
   endclass
 
 
@@ -944,7 +945,11 @@ module tb_top;
              NUM_SLICES, NUM_WALKERS);
     repeat (4) @(negedge clk);
     rst_n = 1;
-    pst_tests::run_test(test_name);
+    begin
+      bit found;
+      pst_tests::run_spec_test(test_name, found);
+      if (!found) pst_tests::run_test(test_name);
+    end
     pst_tests::finish_test();
   end
 endmodule
