@@ -3,8 +3,8 @@
 # Usage: syn/netlist.sh reset|test
 #   reset runs dv/netlist/tb_reset.v on the netlist in Icarus, test runs the top-level
 #   smoke test on it in Verilator. PST_NETLIST=file checks another netlist of the same
-#   build, such as an edited copy, and skips synthesis. PST_ICARUS_LIMIT sets the time
-#   limit of the Icarus build in seconds (default 7200).
+#   build, such as an edited copy, and skips synthesis. PST_ICARUS_LIMIT and
+#   PST_VERILATOR_LIMIT set the build time limits in seconds (default 7200 each).
 # Icarus reads the netlist written as gate instances with the Yosys cell library, because
 # it elaborates hundreds of thousands of assignments in one module far more slowly.
 set -euo pipefail
@@ -25,11 +25,14 @@ netlist=${PST_NETLIST:-$default}
 simcells=$(yosys-config --datdir)/simcells.v
 files=$(grep -v '^+incdir' rtl/pst_full.f | tr '\n' ' ')
 
-# Synthesize when the netlist is missing or older than the RTL
+# Synthesize when the netlist is missing or older than the RTL. Hold a lock, so that both
+# checks started together synthesize once, and replace each form only when it is complete,
+# so that a check already running keeps reading the netlist it started with.
+exec 9>"$work/synth.lock"
+flock 9
 if [ -z "${PST_NETLIST:-}" ] && { [ ! -s "$netlist" ] ||
   [ -n "$(find rtl syn/netlist.sh -newer "$netlist" -type f | head -1)" ]; }; then
   echo "== synthesis of pst_top ($cores cores, $slices slices, $walkers walkers), log in $work/synth.log"
-  rm -f "$work/pst_layout.v" "$work/pst_layout_gates.v"
   start=$(date +%s)
   slang_args="-D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions --top pst_top -I rtl/include \
     -G NUM_CORES=$cores -G NUM_SLICES=$slices -G NUM_WALKERS=$walkers --blackboxed-module pst_sram_1p \
@@ -93,40 +96,78 @@ if [ -z "${PST_NETLIST:-}" ] && { [ ! -s "$netlist" ] ||
   done
   echo "   $(grep -m1 -E '^ +[0-9]+ cells$' "$work/synth.log" | tr -s ' ') in $(($(date +%s) - start)) s," \
     "$(grep -o 'MEM: [0-9.]* MB peak' "$work/synth.log" | tail -1)"
+
+  # List the flops without asynchronous reset by the register they come from
+  python3 dv/netlist/flop_groups.py "$work/pst_layout_gates.v" "$work/flops_without_reset.txt" |
+    sed 's/^/   /'
 fi
+flock -u 9
 [ -s "$netlist" ] || { echo "netlist: $netlist missing"; exit 1; }
+tag=$(basename "$netlist" .v)
 
 # Start from X in Icarus, reset and check the control outputs
 if [ "$check" = reset ]; then
   echo "== reset from X in Icarus on $netlist"
+
+  # Leave out the nodangle pass of the Icarus compiler. Its event scan took most of the
+  # compile time of one unit's netlist and grows faster than the flop count, and leaving
+  # it out only keeps unused nets in the simulation.
+  base=$work/ivl_base_$tag
+  ivl_dir=$(dirname "$(readlink -f "$(command -v iverilog)")")/../lib/ivl
+  [ -f "$ivl_dir/vvp.conf" ] || { echo "netlist: $ivl_dir/vvp.conf not found"; exit 1; }
+  rm -rf "$base"
+  mkdir -p "$base"
+  ln -s "$(cd "$ivl_dir" && pwd)"/* "$base"/
+  rm "$base/vvp.conf"
+  grep -v '^functor:nodangle$' "$ivl_dir/vvp.conf" >"$base/vvp.conf"
+
   if ! /usr/bin/time -f "   compiled in %e s, %M kB peak" timeout "${PST_ICARUS_LIMIT:-7200}" \
-    iverilog -g2005 -o "$work/tb_reset.vvp" -I rtl/include -s tb_reset -P tb_reset.NUM_CORES=$cores \
-    dv/netlist/tb_reset.v "$netlist" rtl/pst_sram_1p.v "$simcells" >"$work/reset_build.log" 2>&1; then
-    tail -20 "$work/reset_build.log"
+    iverilog -B "$base" -g2005 -o "$work/tb_reset_$tag.vvp" -I rtl/include -s tb_reset -P tb_reset.NUM_CORES=$cores \
+    dv/netlist/tb_reset.v "$netlist" rtl/pst_sram_1p.v "$simcells" >"$work/reset_build_$tag.log" 2>&1; then
+    tail -20 "$work/reset_build_$tag.log"
     echo "netlist: Icarus build failed or ran past ${PST_ICARUS_LIMIT:-7200} s"
     exit 1
   fi
-  tail -1 "$work/reset_build.log"
-  /usr/bin/time -f "   ran in %e s, %M kB peak" vvp -n "$work/tb_reset.vvp" 2>&1 | tee "$work/reset.log"
-  grep -q "^NETLIST RESET PASSED" "$work/reset.log" && ! grep -q "^NETLIST RESET FAILED" "$work/reset.log" ||
-    { echo "netlist: reset check failed"; exit 1; }
+  tail -1 "$work/reset_build_$tag.log"
+  /usr/bin/time -f "   ran in %e s, %M kB peak" vvp -n "$work/tb_reset_$tag.vvp" 2>&1 | tee "$work/reset_$tag.log"
+  grep -q "^NETLIST RESET PASSED" "$work/reset_$tag.log" && ! grep -q "^NETLIST RESET FAILED" "$work/reset_$tag.log" ||
+    { echo "netlist: reset check failed on $netlist"; exit 1; }
   exit 0
 fi
 
 # Run the two-core smoke test on the netlist in Verilator
 echo "== top-level smoke test in Verilator on $netlist"
-obj=$work/tb_top
-if ! /usr/bin/time -f "   built in %e s, %M kB peak" nice -n 10 verilator --binary --timing --assert -j 2 \
-  -O1 -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -CFLAGS -O1 \
+obj=$work/tb_top_$tag
+
+# Compile through ccache, so that an edited copy of the netlist recompiles only the files
+# its edit changed
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=$work/ccache
+  ccache -M 8G >/dev/null
+fi
+
+# Compile each generated file on its own and at -O0. With the default grouping into one
+# file per job gcc ran out of memory, and -O1 triples the compile time of a test this short.
+if ! /usr/bin/time -f "   built in %e s, %M kB peak" timeout "${PST_VERILATOR_LIMIT:-7200}" \
+  nice -n 10 verilator --binary --timing --assert -j 2 --output-groups 0 \
+  -O1 -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
   --top-module tb_top -GNUM_CORES=$cores -GNUM_SLICES=$slices -GNUM_WALKERS=$walkers \
-  -f dv/netlist/tb.f "$netlist" -Mdir "$obj" -o sim >"$work/test_build.log" 2>&1; then
-  grep -E "%Error" "$work/test_build.log" | head -20
-  echo "netlist: Verilator build failed (see $work/test_build.log)"
+  -f dv/netlist/tb.f "$netlist" -Mdir "$obj" -o sim >"$work/test_build_$tag.log" 2>&1; then
+  grep -E "%Error|error:|Killed" "$work/test_build_$tag.log" | head -20
+  tail -2 "$work/test_build_$tag.log"
+  echo "netlist: Verilator build failed or ran past ${PST_VERILATOR_LIMIT:-7200} s" \
+    "(see $work/test_build_$tag.log)"
   exit 1
 fi
-tail -1 "$work/test_build.log"
+grep -E "^- Verilator: Walltime" "$work/test_build_$tag.log" | sed 's/^/   /'
+tail -1 "$work/test_build_$tag.log"
+
+# Run the smoke test from random flop values
 /usr/bin/time -f "   ran in %e s, %M kB peak" timeout 3600 "$obj/sim" +verilator+rand+reset+2 \
-  +verilator+seed+1 +test=smoke +seed=31 2>&1 | tee "$work/test.log"
-grep -q "TEST PASSED" "$work/test.log" && ! grep -q -e "TEST FAILED" -e "%Error" "$work/test.log" ||
-  { echo "netlist: smoke test failed"; exit 1; }
-echo "netlist: smoke test passed on the netlist"
+  +verilator+seed+1 +test=smoke +seed=31 2>&1 | tee "$work/test_$tag.log"
+grep -q "^TEST PASSED" "$work/test_$tag.log" &&
+  ! grep -q -e "TEST FAILED" -e "%Error" -e "%Fatal" "$work/test_$tag.log" ||
+  { echo "netlist: smoke test failed on $netlist"; exit 1; }
+echo "netlist: smoke test passed on $netlist"
