@@ -31,7 +31,22 @@ for unit in $units; do
   if [ "$check_only" != 1 ]; then
     echo "== layout of $unit, reduced size ($(date +%H:%M)), log in $unit_work/flow.log"
     start=$SECONDS
-    if ! TMPDIR=/tmp "${flow[@]}" >"$unit_work/flow.log" 2>&1; then
+    : >"$unit_work/flow.log"
+
+    # Wait for memory before detailed routing, which takes about 1.5 GB and 0.3 GB for every
+    # thousand cells, so that two layouts at once do not run the machine out of it
+    if TMPDIR=/tmp "${flow[@]}" grt >>"$unit_work/flow.log" 2>&1; then
+      cells=$(python3 -c "import json, sys; print(json.load(open(sys.argv[1]))['globalroute__design__instance__count'])" \
+        "$unit_work"/logs/asap7/*/base/5_1_grt.json 2>/dev/null || echo 0)
+      need_kb=$(((cells * 3 / 10 + 1500) * 1024))
+      while [ "$(awk '/^MemAvailable:/ { print $2 }' /proc/meminfo)" -lt "$need_kb" ]; do
+        [ -n "${waited:-}" ] || echo "  waiting for $((need_kb / 1048576)) GB of free memory to route $cells cells"
+        waited=1
+        sleep 60
+      done
+      unset waited
+    fi
+    if ! TMPDIR=/tmp "${flow[@]}" >>"$unit_work/flow.log" 2>&1; then
       grep -E "ERROR|Error" "$unit_work/flow.log" | head -10
       echo "pnr: $unit flow failed"
       failed=1
