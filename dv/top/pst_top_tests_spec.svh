@@ -905,6 +905,62 @@ static task automatic test_spec_timeout_restart();
   u_mem.fixed_latency = 0;
 endtask
 
+// Heavy back-pressure on every AXI channel, with fetches that carry the write bit
+static task automatic test_spec_backpressure();
+  ctx_t n = make_nested(69, 3);
+  bit [47:0] hot[24];
+  bit [47:0] rx = region(40) + 48'h0000_0000_1000;
+  bit [47:0] nx = region(41) + 48'h0000_0000_1000;
+  int s[$];
+  int a, b;
+  for (int k = 0; k < 24; k++) begin
+    hot[k] = region(1 + k) + 48'h0000_0000_6000;
+    map_va(n, hot[k], new_ipa_chunk(), new_pa_chunk(), SIZE_4K, SIZE_4K, build.gattr(),
+           build.hattr());
+  end
+  map_va(n, rx, new_ipa_chunk(), new_pa_chunk(), SIZE_4K, SIZE_4K, build.gattr(
+         0, 1, 0, 0, 0, 0, 0, 0), build.hattr());
+  map_va(n, nx, new_ipa_chunk(), new_pa_chunk(), SIZE_4K, SIZE_4K, build.gattr(
+         1, 1, 1, 0, 0, 0, 0, 0), build.hattr());
+  for (int c = 0; c < NUM_CORES; c++) set_ctx(c, n);
+
+  $display("spec_backpressure: fetch ports ignore the write bit");
+  a = issue(0, rx, 1, 0);
+  b = issue(0, nx, 1, 0);
+  wait_seq(a);
+  wait_seq(b);
+  expect_rsp(a, STATUS_OK, CAUSE_NONE, "fetch with the write bit of a read-only executable page");
+  expect_rsp(b, STATUS_FAULT, CAUSE_PERM_EXEC, "fetch with the write bit of a writable NX page");
+
+  $display("spec_backpressure: AR, AW and W ready one cycle in twenty, lost pairs");
+  u_mem.ready_percent = 5;
+  u_mem.min_latency = 5;
+  u_mem.max_latency = 50;
+  mem.break_percent = 20;
+  spec_pairs_seen = 0;
+  spec_watch = 1;
+  fork
+    spec_watch_pairs();
+  join_none
+  for (int r = 0; r < 16; r++)
+    for (int p = 0; p < NUM_PORTS; p++)
+      s.push_back(issue(p, hot[$urandom % 24] + 48'(8 * r), $urandom % 2, $urandom % 2));
+  foreach (s[i]) wait_seq(s[i]);
+  wait_idle();
+  mem.break_percent = 0;
+  u_mem.ready_percent = 70;
+  u_mem.min_latency = 2;
+  u_mem.max_latency = 30;
+  repeat (50) @(posedge clk);
+  spec_watch = 0;
+  foreach (s[i]) if (seq_rsp.exists(s[i]) && seq_rsp[s[i]].status != STATUS_OK)
+    fail($sformatf("lookup %0d under back-pressure: %s", i, rsp_str(seq_rsp[s[i]])));
+  $display("spec_backpressure: %0d lookups answered, %0d exclusive writes checked", s.size(),
+           spec_pairs_seen);
+  if (spec_pairs_seen < 20) fail("fewer than 20 exclusive writes under back-pressure");
+  for (int k = 0; k < 24; k++) expect_ok(1, hot[k] + 48'h100, 0, 0, "after back-pressure");
+endtask
+
 // Dispatch of the tests in this file
 static task automatic run_spec_test(string name, output bit found);
   found = 1;
@@ -916,6 +972,7 @@ static task automatic run_spec_test(string name, output bit found);
     "spec_inv_wrap": test_spec_inv_wrap();
     "spec_timeout_restart": test_spec_timeout_restart();
     "spec_irq_timing": test_spec_irq_timing();
+    "spec_backpressure": test_spec_backpressure();
     default: found = 0;
   endcase
 endtask
