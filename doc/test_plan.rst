@@ -107,16 +107,18 @@ A feature whose row names no cover point is checked by its tests alone.
    * - A, D and AF updates by exclusive pairs, lost pairs, retry limit, no
        exclusive support, table edits between pairs
      - ``walk_updates``, ``walk_edit``, ``axi_adupd_s1``, ``axi_adupd_s2``,
-       ``axi_adupd_s3``, ``top_ad_update``, ``top_random*``, ``top2_random*``
+       ``axi_adupd_s3``, ``top_ad_update``, ``top_random*``, ``top2_random*``,
+       ``top2_spec_pairs``, ``top2_spec_backpressure``
      - ``c_excl_exokay``, ``c_excl_okay``, ``c_cause_retry``,
        ``c_cause_no_excl``
    * - Poisoned reads (SLVERR and DECERR)
      - ``walk_poison``, ``top_poison``, ``axi_adupd_*``, ``top_random*``,
-       ``top2_random*``
+       ``top2_random*``, ``top2_spec_bus_errors``
      - ``c_read_slverr``, ``c_read_decerr``, ``c_status_error``,
        ``c_cause_bus_error``
    * - Walk timeout and the late response discarded
-     - ``walk_timeout``, ``top_timeout``, ``top_random*``, ``top2_random*``
+     - ``walk_timeout``, ``top_timeout``, ``top_random*``, ``top2_random*``,
+       ``top2_spec_timeout_restart``
      - ``c_walk_timeout``, ``c_cause_timeout``
    * - Walk caches and their invalidation, including stage-2 by-IPA of a
        guest table page
@@ -135,7 +137,8 @@ A feature whose row names no cover point is checked by its tests alone.
      - ``c_batch_multi``, ``c_batch_eight``
    * - Epoch rule, stale fills dropped and requested again, old-fill gate
      - ``l2slice_align``, ``sdn_directed``, ``top_sdn_mid_walk``,
-       ``top_race_global``, ``top_old_fill_gate``, ``top_random*``
+       ``top_race_global``, ``top_old_fill_gate``, ``top_random*``,
+       ``top2_spec_inv_wrap``
      - ``c_fill_epoch_drop``, ``c_old_fill_gate``
    * - Stale walks across PCIDs and ASIDs, shootdown between guest level 2
        and the stage-2 leaf
@@ -147,16 +150,18 @@ A feature whose row names no cover point is checked by its tests alone.
      -
    * - Contexts, shadow registers and commit, register access errors
      - ``csr_directed``, ``csr_random``, ``csr_all_2c``, ``top_ctx_switch``,
-       ``top_shared_pcid0``, ``top_regs``, ``top2_regs``
+       ``top_shared_pcid0``, ``top_regs``, ``top2_regs``,
+       ``top2_spec_errlog``
      - ``c_apb_error``
    * - Parity errors caught and recovered, error log, counters, interrupt
      - ``l1tlb_*_faults``, ``l1tlb_*_multihit``, ``l2slice_parity``,
-       ``pwc_*``, ``ras_s1``, ``ras_s2``, ``ras_2c_s3``, ``top_ras_flip``
+       ``pwc_*``, ``ras_s1``, ``ras_s2``, ``ras_2c_s3``, ``top_ras_flip``,
+       ``top2_spec_errlog``, ``top2_spec_irq_timing``
      - ``c_err_irq``
    * - Reset in mid-traffic and an access in the first cycle after it
      - ``top_reset``, ``top2_reset``, ``l2slice_reset``, ``sdn_reset``,
        ``walk_reset``, ``xbar_reset``, ``xbar_layout_reset``,
-       ``l1tlb_*_kill``
+       ``l1tlb_*_kill``, ``top2_spec_reset``
      - ``c_reset_mid_traffic``, ``c_lookup_after_reset``,
        ``c_inv_after_reset``
    * - Random traffic checked by the reference model, with table edits,
@@ -642,3 +647,103 @@ starved, not one that is slow.
        injector skips an entry whose parity already fails, because a flipped
        page bit can make a corrupt entry carry the page of a later flip, and a
        second flip in it would cancel in the parity.
+
+Interface rules
+---------------
+
+The ``top2_spec_*`` tests each check a group of rules of the interface
+specification against its exact figure, for rules that the other top-level
+tests reach only in passing or not at all. They run on the two-core build, and
+the reference model checks every response as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and checks
+   * - ``top2_spec_reset``
+     - The TLBs and walk caches of a nested and a host context are warmed,
+       every writable register is given a value other than its reset value,
+       and an APB error sets the log, a counter and ``err_irq``. Eight
+       mappings are then edited without an invalidation: guest leaves, one
+       stage-2 leaf, and one guest and one host table pointer. Reset is
+       asserted in the access phase of an APB write while walks, hits and
+       invalidations are in flight. While ``rst_n`` is low every output that
+       the specification (section Reset) names must be low. In the first
+       cycle after reset every lookup and invalidation port must accept, and
+       an APB read of ``ID`` started in that cycle must complete in two
+       cycles. Every register must then read its reset value from the
+       register map, the log and counters included, and every edited page
+       must return its new translation on the fetch and data ports.
+   * - ``top2_spec_bus_errors``
+     - SLVERR or DECERR is returned on six accesses: the exclusive write of a
+       guest A pair and of a stage-2 AF pair (injected once the exclusive
+       read has been answered EXOKAY), the exclusive read of a host AF pair,
+       and the walk reads of the stage-2 leaf of a guest table page, of a
+       host table descriptor and of a guest root entry with stage 2 off. Each
+       lookup must end in ``BUS_ERROR`` with the error record of the
+       specification, ``COUNT3`` must rise by exactly one, the log must hold
+       class 3, the walker as source and the descriptor address, and the bit
+       of the failed pair must stay clear. Once the errors are removed, every
+       page must translate and its bits must be set.
+   * - ``top2_spec_pairs``
+     - With every pair on one guest leaf lost, ``RETRY_LIMIT`` values of 0, 1
+       and 3 must end in ``RETRY`` after exactly ``RETRY_LIMIT + 1``
+       exclusive reads and writes. With a limit of 2 and two lost pairs, the
+       third pair must succeed. An exclusive read answered OKAY must end in
+       ``NO_EXCL`` after one exclusive read and no write. Each error must
+       count once in ``COUNT5`` and log the descriptor address. A bus monitor
+       checks every pair of the test, including loads and stores on every
+       port with 30% of the pairs lost. The exclusive write must carry the ID
+       and address of its exclusive read and may be presented only after
+       that read was answered EXOKAY, and no read may use the ID until the
+       write response.
+   * - ``top2_spec_errlog``
+     - Two reserved invalidation codes are sent, 8 from the last core with
+       the address, PCID and VMID of a cached page, then 15 from core 0. Both
+       must complete and count in ``COUNT7``. The log must hold the first,
+       with the shootdown unit as source, the issuing core and the whole
+       ``inv_req_addr``, and the second must set overflow. Neither may
+       change anything, so lookups of the page on every port of both cores
+       must still hit in cycle 2 without a memory read. The test also checks
+       that a write of 0 to ``ERRLOG_CLEAR`` keeps the log, that an unmapped
+       APB read logs its ``PADDR`` with core 0, that a walk timeout logs the
+       page of the walk's VA, that writes answered with PSLVERR leave
+       ``MODE``, ``GROOT_LO`` and ``PCID`` unchanged, and that a write of 0
+       or of a reserved bit to ``COMMIT`` leaves the active context, which a
+       write of 1 then replaces.
+   * - ``top2_spec_inv_wrap``
+     - In each of twelve rounds one page is remapped, seven INVLPGs of
+       another VMID complete, so the epoch wraps, and then the INVLPG of the
+       page is sent. Meanwhile the fetch and data 0 ports look up the page
+       and the data 1 ports walk 256 other pages with 40-cycle memory. After
+       each ``inv_done`` a lookup on every port must return the new PA, and
+       every INVLPG must complete within 48 cycles.
+   * - ``top2_spec_timeout_restart``
+     - With ``WALK_TIMEOUT`` at 1,000 and 4-cycle memory, a guest leaf is
+       changed between the walk's read of it and its exclusive read, and the
+       new attempt stalls. The ``TIMEOUT`` must come no earlier than 1,000
+       cycles after acceptance and earlier than 1,000 cycles after the
+       change, because a changed descriptor does not restart the count. A
+       second walk is made stale by an INVLPG while a read is held for 400
+       cycles, and its read again is held for 500 cycles. It must return its
+       translation, which it can do within the limit only if the
+       invalidation restarted the count.
+   * - ``top2_spec_irq_timing``
+     - With an APB error and a reserved command pending, each write of
+       ``IRQ_ENABLE`` or ``IRQ_STATUS`` that changes the interrupt must move
+       ``err_irq`` at the second clock edge after the access phase of the
+       write, one cycle after the register. The test fails and is listed in
+       ``dv/known_failures.txt``, because ``err_irq`` falls at the third edge
+       after an ``IRQ_STATUS`` write that clears the last enabled class. It
+       moves at the second edge after every ``IRQ_ENABLE`` write.
+   * - ``top2_spec_backpressure``
+     - A fetch with ``lk_req_write`` set must translate a read-only
+       executable page and fault with ``PERM_EXEC`` on a writable NX page.
+       Then ``ARREADY``, ``AWREADY`` and ``WREADY`` are each high in one
+       cycle in twenty at random, reads take 5 to 50 cycles and 20% of the
+       pairs are lost, while every port sends 16 loads, stores or fetches to
+       24 pages. Every lookup must translate, the pair monitor of
+       ``top2_spec_pairs`` checks every pair, and the hold assertions of
+       ``pst_top_sva`` check every held transfer.
