@@ -214,3 +214,21 @@ The slice keeps these rules, which the slice pipeline model in
   drop the fill.
 * A by-VA probe never takes the S0 slot reserved for the sweep, so a sweep
   ends within its bound under any probe and lookup load.
+
+Reset
+-----
+
+Every flop that holds control state resets on ``rst_n``. This covers states,
+counters, pointers, valid and busy bits, replacement and arbiter state,
+epochs and timers. Entry records, queue payloads and pipeline data are not
+reset. Each of them is read only while a reset valid bit, queue count or
+state says that it holds data, or is written earlier in the same walk or
+request than it is read.
+
+Every register without asynchronous reset is listed in
+``rtl/reset_waivers.txt`` as module, register and the reason why its value
+after reset is never used. ``make elab`` elaborates the layout build with its
+hierarchy kept and fails on a register without reset that the list does not
+name, and on a list entry that no longer matches a register. When you add a
+register without reset, add its line, and if you cannot state the reason,
+give the register a reset instead.
