@@ -378,9 +378,13 @@ Only rows 32 and 33 could be shown.
        8,192 cycles. With ``WALK_TIMEOUT`` set, the stated data-lookup bound
        of ``205 + 72 * T_L2`` is also far above 8,192 cycles.
      - low
-     - Open. The checker's limit should follow the bound of Answer time
-       with the ``WALK_TIMEOUT`` in force and be off while it is 0, or the
-       fixed limit should be bound only in the L1 unit testbench.
-     - Not covered. A top-level test with ``WALK_TIMEOUT`` at 0 and one read
-       held for 9,000 cycles, which expects the correct translation and no
-       assertion failure, would show it.
+     - The answer limit of ``pst_l1tlb_sva`` is off unless the testbench
+       defines ``PST_L1_ANSWER_BOUND``. Only the L1 unit testbench sets it
+       (8,192 cycles), because its model answers every miss in a known time.
+       The top-level testbench did not compile the L1 checkers before, so
+       the case could not fail there. They are now bound in it as well, and
+       there the answer-time monitor checks the bound of Answer time with
+       the ``WALK_TIMEOUT`` in force and none while it is 0.
+     - ``top_slow_read`` (a fetch and a load behind guest leaf reads held
+       for 9,000 cycles with ``WALK_TIMEOUT`` at 0), which fails with the
+       fixed limit

@@ -1,9 +1,16 @@
 // L1 TLB checkers
 
+// The answer limit is off unless the testbench defines it. The specification
+// gives no fixed limit, and none at all while WALK_TIMEOUT is 0, so only an
+// environment whose miss latency is known may set one.
+`ifndef PST_L1_ANSWER_BOUND
+`define PST_L1_ANSWER_BOUND 0
+`endif
+
 module pst_l1tlb_sva #(
     parameter NUM_PORTS = 1,
     parameter MREQ_W = 147,
-    parameter ANSWER_BOUND = 8192,
+    parameter ANSWER_BOUND = 0,
     parameter RAS_NUM_W = 8
 ) (
     input clk,
@@ -75,7 +82,7 @@ module pst_l1tlb_sva #(
       end
       for (i = 0; i < NUM_PORTS * 16; i = i + 1) begin
         a_answer_bound :
-        assert (age_q[i] < ANSWER_BOUND)
+        assert (ANSWER_BOUND == 0 || age_q[i] < ANSWER_BOUND)
         else
           $error(
               "pst_l1tlb_sva: port %0d id %0d unanswered for %0d cycles", i / 16, i % 16, age_q[i]
@@ -240,6 +247,7 @@ endmodule
 bind pst_l1tlb pst_l1tlb_sva #(
     .NUM_PORTS(NUM_PORTS),
     .MREQ_W(MREQ_W),
+    .ANSWER_BOUND(`PST_L1_ANSWER_BOUND),
     .RAS_NUM_W(RAS_NUM_W)
 ) u_l1tlb_sva (
     .clk(clk),

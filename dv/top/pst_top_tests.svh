@@ -2271,6 +2271,7 @@ static task automatic run_test(string name);
     "bound_stress": test_bound_stress();
     "axi_stall": test_axi_stall();
     "ras_count": test_ras_count();
+    "slow_read": test_slow_read();
     default: begin
       fail({"unknown test ", name});
     end

@@ -645,3 +645,45 @@ static task automatic test_sdn_ctx_switch();
     fail($sformatf("the shootdowns did not fall before, in and after the commit cycle (cases %b in it)",
                    level_cases));
 endtask
+
+// One guest leaf read held for 9,000 cycles with the walk timeout off
+static task automatic test_slow_read();
+  ctx_t n = make_nested(143, 3);
+  int hold = 9000;
+  bit [47:0] va[2];
+  bit [47:0] pa[2];
+  int s[2];
+  build.table_a  = 1;
+  build.table_af = 1;
+
+  // Map a fetch page and a load page, each with its guest leaf read held
+  for (int k = 0; k < 2; k++) begin
+    va[k] = region(82 + k) + 48'h5000;
+    pa[k] = new_pa_chunk() + 48'h7000;
+    map_va(n, va[k], new_ipa_chunk() + 48'h7000, pa[k], SIZE_4K, SIZE_4K, build.gattr(
+           1, 1, 0, 0, 0, 0, 1, 1), build.hattr(1, 1, 1, 1, 0, MT_WB, 1));
+    mem.stall[guest_leaf_addr(n, va[k], 3)>>3] = hold;
+  end
+  set_ctx(0, n);
+  reg_write(REG_WALK_TIMEOUT, 0);
+  $display("slow_read: walk timeout 0, guest leaf reads held for %0d cycles", hold);
+
+  // Start one fetch and one load on core 0
+  s[0] = issue(0, va[0] + 48'h40, 0, 0);
+  s[1] = issue(1, va[1] + 48'h48, 0, 0);
+  for (int k = 0; k < 2; k++) begin
+    string what = (k == 0) ? "fetch" : "load";
+    bit [47:0] want = pa[k] | 48'((k == 0) ? 'h40 : 'h48);
+    wait_seq(s[k], 4 * hold);
+    expect_rsp(s[k], STATUS_OK, CAUSE_NONE, {what, " behind the held read"});
+    if (!seq_rsp.exists(s[k])) continue;
+    $display("PERF slow_read_%s_answer %0d cycles", what, seq_latency[s[k]]);
+    if (seq_rsp[s[k]].pa != want)
+      fail($sformatf("%s: PA %h, expected %h", what, seq_rsp[s[k]].pa, want));
+    if (seq_latency[s[k]] < hold)
+      fail($sformatf("%s answered after %0d cycles, before the held read returned", what,
+                     seq_latency[s[k]]));
+  end
+  mem.stall.delete();
+  reg_write(REG_WALK_TIMEOUT, RESET_WALK_TIMEOUT);
+endtask

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++define+PST_L1_ANSWER_BOUND=8192
 rtl/pst_l1_array.v
 rtl/pst_l1_missq.v
 rtl/pst_l1_errcnt.v
