@@ -360,15 +360,14 @@ Only rows 32 and 33 could be shown.
        and every further batch that catches the resent fills adds the same
        delay again.
      - low
-     - Open. Answer time should let each invalidation accepted while a data
-       lookup is open, and each DTLB entry found corrupt in that time, add
-       one free-entry round (at most ``9 * T_L2``) to ``T_L1``, and the
-       top-level monitor should add the same.
-     - Not covered. A DTLB unit test that parks a lookup behind eight busy
-       entries, drops all eight fills with a two-descriptor batch (and in a
-       second case masks an older replay's hit with a flipped parity bit)
-       and compares the added delay with the stated allowance would show
-       it.
+     - Confirmed in the L1 TLB. A dropped fill sends its miss-queue entry
+       back to send state with its slots still waiting, and an older replay
+       that misses on a corrupt entry takes the next free entry first.
+       Answer time now adds ``9 * T_L2`` to ``T_L1`` of a data lookup for
+       each invalidation and each corrupt DTLB entry that counts for it, and
+       the top-level monitor adds the same.
+     - ``l1tlb_dtlb_free_round`` (both cases, each added delay checked
+       against its allowance), ``top_bound_stress``, ``top_bound_stress_b``
    * - 33
      - ``WALK_TIMEOUT`` is 0 and the memory answers one descriptor read
        after 9,000 cycles, which the specification allows (no bound applies

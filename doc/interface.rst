@@ -630,11 +630,49 @@ is 4. With the layout build ``W`` is ``3 * T_walk + 32``, ``A`` is 14 and
 ``G`` is 2.
 
 The bound holds while ``WALK_TIMEOUT`` is not zero, because only then does
-`Walk timeout`_ bound ``T_walk``. It counts no invalidation and no corrupt
-L1 entry. Each invalidation that restarts a walk or makes a slice drop a walk
-result can add one ``T_walk`` to every walk counted in ``W``. In the L1 TLB,
-each invalidation that drops a fill or a hit of the lookup, and each corrupt
-entry cleared under it, can add one L2 request to ``R_L1``.
+`Walk timeout`_ bound ``T_walk``. While it is zero no bound applies, and a
+lookup can wait as long as the memory takes to answer the reads of its own
+walk and of the walks ahead of it.
+
+The bound above counts no invalidation and no corrupt L1 entry. Each of them
+widens the bound of a lookup by the allowances below. An invalidation counts
+for a lookup when it is accepted at any core's invalidation port before the
+lookup is answered and is not yet complete when the lookup is accepted. A
+corrupt L1 entry counts when it is found in that time. Both count whether or
+not they act on the lookup's own walk, fill or hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - Event
+     - Term widened
+     - Allowance per event
+   * - Invalidation
+     - Every walk counted in ``W``
+     - One more ``T_walk``
+   * - Invalidation or corrupt L1 entry
+     - ``R_L1``
+     - One more L2 request
+   * - Invalidation or corrupt DTLB entry, data lookup only
+     - ``T_L1``
+     - ``9 * T_L2``
+
+An invalidation can restart a walk or make a slice drop a walk result, and it
+can make the L1 TLB drop a fill or a hit of the lookup, which then needs one
+more L2 request. The same holds for a corrupt entry cleared under the lookup.
+The third allowance is one more round of waiting for a free miss-queue entry,
+which only a data lookup can need, because a fetch lookup never waits for an
+entry. A dropped fill leaves its miss-queue entry busy until its request has been
+sent again and answered, and a corrupt entry that masks the hit of an older
+waiting lookup makes that lookup take one more entry. Every busy entry then
+frees after at most eight miss requests have waited at the crossbar and one
+L2 request has been answered, which takes at most ``9 * T_L2``.
+
+For example, a data lookup that is open while two invalidations are accepted
+and one DTLB entry is found corrupt is answered within
+``205 + 97 * T_L2 + 5 * T_L2``, where ``T_L2`` is computed with ``W`` widened
+by two ``T_walk`` per walk.
 
 Translation formats
 -------------------

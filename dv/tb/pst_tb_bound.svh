@@ -50,12 +50,13 @@ function automatic longint bound_t_l2(longint timeout, int invs);
 endfunction
 
 // Answer-time bound of a lookup, T_L1 + R_L1 * T_L2. Every invalidation and
-// every corrupt L1 entry adds one L2 request to R_L1.
+// every corrupt L1 entry adds one L2 request to R_L1, and to a data lookup
+// also one free-entry round of 9 * T_L2 to T_L1.
 function automatic longint bound_allowed(longint timeout, int invs, bit fetch, int corrupt);
   longint t_l2, t_l1, r_l1;
   if (timeout == 0) return 64'h7FFF_FFFF_FFFF_FFFF;
   t_l2 = bound_t_l2(timeout, invs);
-  t_l1 = fetch ? 61 + 16 * t_l2 : 205 + 70 * t_l2;
+  t_l1 = fetch ? 61 + 16 * t_l2 : 205 + 70 * t_l2 + 9 * longint'(invs + corrupt) * t_l2;
   r_l1 = 2 + invs + corrupt;
   return t_l1 + r_l1 * t_l2;
 endfunction

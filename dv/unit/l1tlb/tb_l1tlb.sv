@@ -478,6 +478,10 @@ module tb_l1tlb;
   int clean_lat = 0;
   int clean_lat_cyc = 0;
 
+  // Longest L2 time of the requests first presented from round_start on
+  int round_start = 1 << 30;
+  int round_l2 = 0;
+
   function automatic void fail(string msg);
     errors++;
     $display("ERROR cycle %0d: %s", cyc, msg);
@@ -726,6 +730,8 @@ module tb_l1tlb;
       end
       if (fill_valid && pres_v[fill_mqid]) begin
         if (cyc - pres_cyc[fill_mqid] > bound_l2) bound_l2 = cyc - pres_cyc[fill_mqid];
+        if (pres_cyc[fill_mqid] >= round_start && cyc - pres_cyc[fill_mqid] > round_l2)
+          round_l2 = cyc - pres_cyc[fill_mqid];
         pres_v[fill_mqid] = 1'b0;
       end
       if (sdn_bc_valid || dut.l1_fill_drop || ras_valid) disturb_cyc = cyc;
@@ -1774,6 +1780,209 @@ module tb_l1tlb;
     fixed_latency = 0;
   endtask
 
+  // Send a batch of chosen descriptors through the shootdown driver
+  task automatic send_batch(bit [INVD_W-1:0] descs[$]);
+    batch_desc = descs;
+    foreach (descs[i])
+      foreach (seen[id]) if (covers(descs[i], seen[id])) gen_cur[id] = gen_of(id) + 1;
+    batch_len = descs.size();
+    batch_pos = 0;
+    batch_wait_ack = 1;
+    epoch = epoch + 1'b1;
+    batches++;
+    while (batch_wait_ack) @(posedge clk);
+  endtask
+
+  // Find a fresh 2 MiB host page that a supervisor load translates
+  function automatic bit [47:0] find_2m_page(bit [CTX_W-1:0] ctx, int salt);
+    for (int n = 0; n < 100000; n++) begin
+      bit [35:0] vpn;
+      page_t pg;
+      attr_t a;
+      vpn = 36'h0c0000000 + 36'(salt) * 36'h100000 + 36'(n) * 36'h200;
+      pg  = page_of(ctx, vpn);
+      a   = attr_of(pg, vpn, gen_of(pg.id));
+      if (pg.size != SIZE_2M || !a.present || !a.perm[PERM_R]) continue;
+      if (seen.exists(pg.id)) continue;
+      return {vpn, 12'h080};
+    end
+    fail("no 2 MiB page with the wanted attributes");
+    return 0;
+  endfunction
+
+  // One lookup parked for a free miss-queue entry behind eight held fills
+  // Kind 0 and 2 are undisturbed, kind 1 drops every held fill with a batch
+  // of two descriptors, and kind 3 flips the parity bit of the entry that an
+  // older parked replay would hit. Returns the cycles from the release of the
+  // first held fill to the answer of the parked lookup.
+  task automatic free_round_case(int kind, int salt, output int wait_cycles, output int case_l2);
+    bit [CTX_W-1:0] c;
+    bit [47:0] pages[$];
+    bit [47:0] vx;
+    bit [47:0] vy;
+    bit [INVD_W-1:0] descs[$];
+    int held[$];
+    int tx;
+    int ty;
+    int t0;
+    int sent;
+    int drops;
+    int events;
+    int idx;
+    int release_cyc;
+    bit parity_case;
+    parity_case = (kind >= 2);
+    c = parity_case ? ctx_pool[0] : ctx_pool[2];
+    csr_ctx = c;
+    repeat (3) @(posedge clk);
+
+    // Eight misses whose fills are held, the first on a 2 MiB page in the parity cases
+    hold_fills = 1;
+    release_count = 0;
+    sent = mreq_count;
+    for (int i = 0; i < 8; i++) begin
+      if (parity_case && i == 0) pages.push_back(find_2m_page(c, salt));
+      else pages.push_back(find_page(c, 2, salt * 16 + i));
+      held.push_back(push_req(i % 2, pages[i], ACC_LOAD, 0));
+      if (i % 2 == 1)
+        while (dq[0].size() > 0 || dq[1].size() > 0 || pend_v[0] || pend_v[1]) @(posedge clk);
+    end
+    t0 = cyc;
+    while (mreq_count < sent + 8) begin
+      @(posedge clk);
+      if (cyc - t0 > 200) begin
+        fail("eight miss requests not sent");
+        hold_fills = 0;
+        wait_cycles = -1;
+        case_l2 = 0;
+        return;
+      end
+    end
+
+    // An older lookup in the next 4 KiB page of the 2 MiB page, then the measured one
+    if (parity_case) begin
+      vy = pages[0] + 48'h1000;
+      ty = push_req(0, vy, ACC_LOAD, 0);
+      while (pend_v[0] || dq[0].size() > 0) @(posedge clk);
+    end
+    vx = find_page(c, 2, salt * 16 + 8);
+    tx = push_req(1, vx, ACC_LOAD, 0);
+    while (pend_v[1] || dq[1].size() > 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    if (dut.l1_mq_busy != 8'hff || dut.l1_rp_count != (parity_case ? 2 : 1))
+      fail($sformatf(
+           "case %0d: miss queue %b and %0d replays before the release",
+           kind,
+           dut.l1_mq_busy,
+           dut.l1_rp_count
+           ));
+
+    // A batch of two descriptors of an unused host context, or the same wait without it
+    drops = drop_count;
+    events = ras_count;
+    t0 = cyc;
+    if (kind == 1) begin
+      for (int i = 0; i < 2; i++) begin
+        bit [INVD_W-1:0] d;
+        d = 0;
+        d[INVD_TYPE_LSB+:INV_TYPE_W] = INV_HOST_VA;
+        d[INVD_PAGE_LSB+:PN_W] = 36'h0dead0 + 36'(i);
+        d[INVD_TAGID_LSB+:TAGID_W] = 12'h7ff;
+        descs.push_back(d);
+      end
+      send_batch(descs);
+    end
+    while (cyc < t0 + 12) @(posedge clk);
+
+    // Release the held fills, all of them or, in the parity cases, the first one
+    release_cyc = cyc;
+    round_start = cyc;
+    round_l2 = 0;
+    if (parity_case) begin
+      release_count = 1;
+      t0 = cyc;
+      while (!fill_valid) begin
+        @(posedge clk);
+        if (cyc - t0 > 50) break;
+      end
+      @(negedge clk);
+      idx = entry_of(pages[0]);
+      if (idx < 0 || dut.u_array.l1_data_q[idx][37:36] != SIZE_2M)
+        fail($sformatf("case %0d: first released fill is not the 2 MiB page", kind));
+      else if (kind == 3) dut.u_array.l1_par_q[idx] = ~dut.u_array.l1_par_q[idx];
+
+      // Keep the other seven away for 300 cycles and answer new requests at once
+      foreach (inflight[i]) inflight[i].due = cyc + 300;
+    end
+    hold_fills = 0;
+
+    // Wait for the parked lookup, then for the rest
+    wait_tag(tx, 2000);
+    wait_cycles = res_acc_cyc[tx] + res_lat[tx] - release_cyc;
+    case_l2 = round_l2;
+    round_start = 1 << 30;
+    if (parity_case) wait_tag(ty, 2000);
+    foreach (held[i]) wait_tag(held[i], 2000);
+    drain(2000);
+    if (kind == 1 && drop_count - drops != 8)
+      fail($sformatf("batch case dropped %0d fills, expected 8", drop_count - drops));
+    if (kind != 1 && drop_count != drops) fail($sformatf("case %0d dropped a fill", kind));
+    if (kind == 3 && ras_count == events) fail("flipped parity bit raised no event");
+    if (kind != 3 && ras_count != events) fail($sformatf("case %0d raised an error event", kind));
+    $display(
+        "  case %0d: parked lookup answered %0d cycles after the release, %0d fills dropped, %0d error events",
+        kind, wait_cycles, drop_count - drops, ras_count - events);
+  endtask
+
+  // Extra wait of a parked data lookup when held fills are dropped or an older replay hit is masked
+  // Each event may add one free-entry round of 9 * T_L2. T_L2 is taken from the
+  // requests of the disturbed round itself, which is tighter than the longest
+  // L2 time of the test that the held fills set.
+  task automatic test_free_round();
+    int wait_cycles[4];
+    int case_l2[4];
+    int added;
+    longint allowance;
+    string names[4] = '{
+        "eight held fills, a parked lookup, no descriptor",
+        "eight held fills dropped by a batch of two descriptors",
+        "older replay on a 2 MiB entry, no flip",
+        "older replay on a 2 MiB entry with a flipped parity bit"
+    };
+    fixed_latency = 1;
+    if (NP < 2) begin
+      fail("the free-entry round needs a DTLB with two ports");
+      return;
+    end
+    for (int k = 0; k < 4; k++) begin
+      $display("free_round: %s", names[k]);
+      free_round_case(k, k + 1, wait_cycles[k], case_l2[k]);
+      if (wait_cycles[k] < 0) fail($sformatf("case %0d did not finish", k));
+    end
+    fixed_latency = 0;
+
+    // Compare the added waits with the allowance of their events
+    for (int k = 1; k < 4; k += 2) begin
+      string label;
+      int events;
+      if (k == 1) begin
+        label  = "batch";
+        events = 2;
+      end else begin
+        label  = "parity";
+        events = 1;
+      end
+      added = wait_cycles[k] - wait_cycles[k-1];
+      allowance = events * 9 * longint'(case_l2[k]);
+      $display(
+          "PERF l1_free_round_%s_added_cycles=%0d allowance=%0d (events %0d, round T_L2 %0d, test H %0d and T_L2 %0d)",
+          label, added, allowance, events, case_l2[k], bound_h, bound_l2);
+      if (added <= 0) fail($sformatf("case %0d did not delay the parked lookup", k));
+      if (added > allowance)
+        fail($sformatf("case %0d added %0d cycles, allowance %0d", k, added, allowance));
+    end
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     else void'($urandom(seed));
@@ -1812,6 +2021,7 @@ module tb_l1tlb;
       "errcount": test_errcount();
       "starve": test_starve();
       "classjoin": test_classjoin();
+      "free_round": test_free_round();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
