@@ -367,7 +367,8 @@ Only rows 32 and 33 could be shown.
        each invalidation and each corrupt DTLB entry that counts for it, and
        the top-level monitor adds the same.
      - ``l1tlb_dtlb_free_round`` (both cases, each added delay checked
-       against its allowance), ``top_bound_stress``, ``top_bound_stress_b``
+       against its allowance). No top-level test comes near the widened
+       bound, so the monitor's new term is not tested there.
    * - 33
      - ``WALK_TIMEOUT`` is 0 and the memory answers one descriptor read
        after 9,000 cycles, which the specification allows (no bound applies
