@@ -366,6 +366,8 @@ module tb_l1tlb;
   bit fixed_latency = 0;
   int req_pct = 60;
   int mreq_ready_pct = 80;
+  // Cycles per accepted miss request with fixed latency
+  int ready_period = 1;
   bit run_random = 0;
   bit inv_enable = 0;
   bit run_checks_random = 0;
@@ -951,7 +953,8 @@ module tb_l1tlb;
           break;
         end
       end
-      mreq_ready = fixed_latency ? 1'b1 : ($urandom_range(99) < mreq_ready_pct);
+      mreq_ready = fixed_latency ?
+          (cyc % ready_period == 0) : ($urandom_range(99) < mreq_ready_pct);
 
       // Context switches
       if (run_random) begin
@@ -1939,44 +1942,41 @@ module tb_l1tlb;
   // requests of the disturbed round itself, which is tighter than the longest
   // L2 time of the test that the held fills set.
   task automatic test_free_round();
-    int wait_cycles[4];
-    int case_l2[4];
+    int wait_cycles[6];
+    int case_l2[6];
     int added;
     longint allowance;
-    string names[4] = '{
+    string names[6] = '{
         "eight held fills, a parked lookup, no descriptor",
         "eight held fills dropped by a batch of two descriptors",
         "older replay on a 2 MiB entry, no flip",
-        "older replay on a 2 MiB entry with a flipped parity bit"
+        "older replay on a 2 MiB entry with a flipped parity bit",
+        "as the first case, one miss request accepted every fourth cycle",
+        "as the second case, one miss request accepted every fourth cycle"
     };
+    string labels[6] = '{"", "batch", "", "parity", "", "batch_backpressure"};
+    int events[6] = '{0, 2, 0, 1, 0, 2};
     fixed_latency = 1;
     if (NP < 2) begin
       fail("the free-entry round needs a DTLB with two ports");
       return;
     end
-    for (int k = 0; k < 4; k++) begin
+    for (int k = 0; k < 6; k++) begin
       $display("free_round: %s", names[k]);
-      free_round_case(k, k + 1, wait_cycles[k], case_l2[k]);
+      ready_period = (k >= 4) ? 4 : 1;
+      free_round_case(k % 4, k + 1, wait_cycles[k], case_l2[k]);
       if (wait_cycles[k] < 0) fail($sformatf("case %0d did not finish", k));
     end
+    ready_period  = 1;
     fixed_latency = 0;
 
     // Compare the added waits with the allowance of their events
-    for (int k = 1; k < 4; k += 2) begin
-      string label;
-      int events;
-      if (k == 1) begin
-        label  = "batch";
-        events = 2;
-      end else begin
-        label  = "parity";
-        events = 1;
-      end
+    for (int k = 1; k < 6; k += 2) begin
       added = wait_cycles[k] - wait_cycles[k-1];
-      allowance = events * 9 * longint'(case_l2[k]);
+      allowance = events[k] * 9 * longint'(case_l2[k]);
       $display(
           "PERF l1_free_round_%s_added_cycles=%0d allowance=%0d (events %0d, round T_L2 %0d, test H %0d and T_L2 %0d)",
-          label, added, allowance, events, case_l2[k], bound_h, bound_l2);
+          labels[k], added, allowance, events[k], case_l2[k], bound_h, bound_l2);
       if (added <= 0) fail($sformatf("case %0d did not delay the parked lookup", k));
       if (added > allowance)
         fail($sformatf("case %0d added %0d cycles, allowance %0d", k, added, allowance));
