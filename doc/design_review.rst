@@ -366,8 +366,9 @@ Only rows 32 and 33 could be shown.
        Answer time now adds ``9 * T_L2`` to ``T_L1`` of a data lookup for
        each invalidation and each corrupt DTLB entry that counts for it, and
        the top-level monitor adds the same.
-     - ``l1tlb_dtlb_free_round`` (both cases, each added delay checked
-       against its allowance). No top-level test comes near the widened
+     - ``l1tlb_dtlb_free_round`` (dropped fills with and without miss
+       request backpressure and a masked replay hit, each added delay
+       checked against its allowance). No top-level test comes near the widened
        bound, so the monitor's new term is not tested there.
    * - 33
      - ``WALK_TIMEOUT`` is 0 and the memory answers one descriptor read
