@@ -368,8 +368,8 @@ Only rows 32 and 33 could be shown.
        the top-level monitor adds the same.
      - ``l1tlb_dtlb_free_round`` (dropped fills with and without miss
        request backpressure and a masked replay hit, each added delay
-       checked against its allowance). No top-level test comes near the widened
-       bound, so the monitor's new term is not tested there.
+       checked against its allowance). No top-level test comes near the
+       widened bound, so the monitor's new term is not tested there.
    * - 33
      - ``WALK_TIMEOUT`` is 0 and the memory answers one descriptor read
        after 9,000 cycles, which the specification allows (no bound applies
