@@ -78,6 +78,33 @@ module tb_walk;
 
   // Update engine to memory port
   logic xrd_valid, xrd_ready, xrd_rsp_valid, xwr_valid, xwr_ready, xwr_rsp_valid, xrel_valid;
+
+  // Back-pressure between the walker and its read and update peers
+  logic port_rd_valid, port_rd_ready, port_ad_valid, port_ad_ready;
+  logic rd_hold = 0;
+  logic ad_hold = 0;
+  int   rd_stall_pct = 0;
+  int   ad_stall_pct = 0;
+  bit   rd_block = 0;
+  bit   ad_block = 0;
+
+  assign port_rd_valid = rd_valid && !rd_hold;
+  assign rd_ready = port_rd_ready && !rd_hold;
+  assign port_ad_valid = ad_valid && !ad_hold;
+  assign ad_ready = port_ad_ready && !ad_hold;
+
+  // Change a hold only between transfers, so that no peer sees its valid withdrawn.
+  // Draw no random number while no stall is asked for, to keep the other tests' sequences.
+  always @(posedge clk) begin
+    if (!(port_rd_valid && !port_rd_ready)) begin
+      if (rd_stall_pct > 0) rd_hold <= rd_block || ($urandom_range(0, 99) < rd_stall_pct);
+      else rd_hold <= rd_block;
+    end
+    if (!(port_ad_valid && !port_ad_ready)) begin
+      if (ad_stall_pct > 0) ad_hold <= ad_block || ($urandom_range(0, 99) < ad_stall_pct);
+      else ad_hold <= ad_block;
+    end
+  end
   logic [WCTX_W-1:0] xrd_ctx, xrd_rsp_ctx, xwr_ctx, xwr_rsp_ctx, xrel_ctx;
   logic [PA_W-1:0] xrd_addr, xwr_addr;
   logic [DESC_W-1:0] xrd_rsp_data, xwr_data;
@@ -192,8 +219,8 @@ module tb_walk;
   ) u_adupd (
       .clk(clk),
       .rst_n(rst_n),
-      .walk_valid(ad_valid),
-      .walk_ready(ad_ready),
+      .walk_valid(port_ad_valid),
+      .walk_ready(port_ad_ready),
       .walk_ctx(ad_ctx),
       .walk_addr(ad_addr),
       .walk_expect(ad_expect),
@@ -229,8 +256,8 @@ module tb_walk;
   pst_axi u_axi (
       .clk(clk),
       .rst_n(rst_n),
-      .rd_valid(rd_valid),
-      .rd_ready(rd_ready),
+      .rd_valid(port_rd_valid),
+      .rd_ready(port_rd_ready),
       .rd_ctx(rd_ctx),
       .rd_addr(rd_addr),
       .rd_rsp_valid(rd_rsp_valid),
@@ -456,6 +483,16 @@ module tb_walk;
   // Record of the last broadcast seen by the result monitor
   longint last_bc_seen = -1;
 
+  // Descriptor of the previous cycle, whose match holds back the result register
+  logic bc_valid_q = 0;
+  logic [INVD_W-1:0] bc_desc_q = 0;
+  int held_checks = 0;
+
+  always @(posedge clk) begin
+    bc_valid_q <= rst_n && bc_valid;
+    bc_desc_q  <= bc_desc;
+  end
+
   function automatic bit rec_eq(bit [RREC_W-1:0] rec, ref_t e);
     if (rec[RREC_STATUS_LSB+:STATUS_W] != e.status) return 0;
     if (e.status == STATUS_FAULT)
@@ -484,14 +521,25 @@ module tb_walk;
     // A result sent before any broadcast since its request may still show
     // the tables as they were when it was issued.
     if (last_bc_seen < r.issued && !rec_eq(rec, e) && rec_eq(rec, r.at_issue)) e = r.at_issue;
+    // A result leaves one cycle after its grant, so a descriptor that stales the
+    // walk in the grant cycle must have kept every result but an error back
+    if (bc_valid_q && st != STATUS_ERROR) begin
+      held_checks++;
+      if (pst_inv_stales_walk(bc_desc_q, r.ctx.mode[MODE_W-1:0], r.ctx.vmid, r.ctx.tagid, r.vpn))
+        fail($sformatf("%s: result left after a descriptor that stales its walk", id));
+    end
     if (rec[RREC_EPOCH_LSB+:EPOCH_W] != tb_epoch_prev)
       fail($sformatf("%s: epoch %0d, expected %0d", id, rec[RREC_EPOCH_LSB+:EPOCH_W], tb_epoch_prev
            ));
     // An expired walk ends within the specification's bound of its start
     if (r.expect_err == CAUSE_TIMEOUT && csr_walk_timeout != 0 &&
         cycle - r.started > longint'(csr_walk_timeout) + TimeoutEnd)
-      fail($sformatf("%s: timed out %0d cycles after its start, limit %0d", id, cycle - r.started,
-                     csr_walk_timeout));
+      fail($sformatf(
+           "%s: timed out %0d cycles after its start, limit %0d",
+           id,
+           cycle - r.started,
+           csr_walk_timeout
+           ));
     if (r.expect_err != 0) begin
       if (st != STATUS_ERROR || rec[RREC_FCAUSE_LSB+:CAUSE_W] != r.expect_err[3:0])
         fail($sformatf(

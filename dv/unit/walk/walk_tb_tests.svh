@@ -1082,7 +1082,8 @@ task automatic t_port_timeout();
   drain();
   $display("port_timeout: every walk ended after %0d cycles, %0d cancels", cycle - t0,
            cancel_count - cancels);
-  if (cycle - t0 > UpdateLimit + TimeoutEnd + 100) fail($sformatf("walks took %0d cycles", cycle - t0));
+  if (cycle - t0 > UpdateLimit + TimeoutEnd + 100)
+    fail($sformatf("walks took %0d cycles", cycle - t0));
   if (cancel_count - cancels != NUM_WALKERS) fail("not every waiting update was cancelled");
   if (ras_count - events != NUM_WALKERS) fail("not one error event per timed-out walk");
   if (excl_writes != writes0) fail("an exclusive write completed while AWREADY was low");
@@ -1106,8 +1107,285 @@ task automatic t_port_timeout();
   foreach (vas[k]) issue(nctx, vas[k], 1, 0, k % NUM_SLICES);
   drain();
   if (excl_writes - writes0 != NUM_WALKERS - 1)
-    fail($sformatf("%0d exclusive writes after the release, expected %0d", excl_writes - writes0,
-                   NUM_WALKERS - 1));
+    fail($sformatf(
+         "%0d exclusive writes after the release, expected %0d",
+         excl_writes - writes0,
+         NUM_WALKERS - 1
+         ));
+endtask
+
+// Update engine answers seen
+int aborted_count = 0;
+int ad_rsp_count = 0;
+
+always @(posedge clk) begin
+  if (rst_n && ad_rsp_valid) begin
+    ad_rsp_count++;
+    if (ad_rsp_status == AD_ST_ABORTED) aborted_count++;
+  end
+end
+
+// Updates with both hand-overs stalled, then an update held past the timeout
+task automatic t_update_stall();
+  localparam int Walks = 160;
+  localparam int Limit = 600;
+  localparam int Blocked = NUM_WALKERS + 4;
+  bit [35:0] vas[$];
+  int modes[$];
+  int sizes[$];
+  bit walked[24];
+  int ok0;
+  int done0;
+  int cancels;
+  int events;
+  int writes0;
+  ctx_t c;
+
+  $display("update_stall: %0d walks that set A, D and AF, read and update hand-overs stalled",
+           Walks);
+  lat_min = 10;
+  lat_max = 40;
+  rd_stall_pct = 40;
+  ad_stall_pct = 60;
+  g_tbl_flags = 64'h7;
+  g_tbl_s2attr = 64'h01c;
+  c = nctx;
+  use_nested();
+  c.s1root = alloc_gtable();
+  walked   = '{default: 0};
+  for (int k = 0; k < 24; k++) begin
+    int m = k % 3;
+    int size = $urandom_range(0, 2);
+    bit [35:0] va;
+    if (m == 0) va = map_host(size, HL_RWXU & ~64'h400);
+    else if (m == 1) va = map_nested_at(c, new_va(size), size, size, 64'h7, HL_S2 & ~64'h400);
+    else va = map_s2off(size, 64'h7);
+    vas.push_back(va);
+    modes.push_back(m);
+    sizes.push_back(size);
+  end
+  g_tbl_flags = 64'h27;
+  g_tbl_s2attr = 64'h41c;
+  ok0 = ok_count;
+  done0 = completed;
+  for (int n = 0; n < Walks; n++) begin
+    int   k = $urandom_range(0, vas.size() - 1);
+    ctx_t t = (modes[k] == 0) ? hctx : ((modes[k] == 1) ? c : octx);
+    walked[k] = 1;
+    issue(t, within_page(vas[k], sizes[k]), $urandom_range(0, 2), 0);
+    if ($urandom_range(0, 1) == 0) @(posedge clk);
+  end
+  drain();
+  if (completed - done0 != Walks || ok_count - ok0 != Walks)
+    fail($sformatf("%0d of %0d walks translated", ok_count - ok0, Walks));
+  foreach (vas[k]) begin
+    ctx_t t = (modes[k] == 0) ? hctx : ((modes[k] == 1) ? c : octx);
+    if (walked[k] && ref_walk(modes[k], t.s1root, t.s2root, vas[k], 1, 0).nupd != 0)
+      fail($sformatf("bits of vpn %h left clear", vas[k]));
+  end
+  rd_stall_pct = 0;
+  ad_stall_pct = 0;
+  lat_min = 60;
+  lat_max = 60;
+
+  $display("update_stall: update hand-over blocked, %0d host walks, limit %0d", Blocked, Limit);
+  vas.delete();
+  for (int k = 0; k < Blocked; k++) vas.push_back(map_host(0, HL_RWXU & ~64'h400));
+  csr_walk_timeout = Limit;
+  ad_block = 1;
+  cancels = cancel_count;
+  events = ras_count;
+  writes0 = excl_writes;
+  ad_withdrawn = 0;
+  foreach (vas[k]) issue(hctx, vas[k], 1, 0, k % NUM_SLICES, CAUSE_TIMEOUT);
+  drain();
+  $display("update_stall: %0d cancels, %0d held updates withdrawn", cancel_count - cancels,
+           ad_withdrawn);
+  if (ras_count - events != Blocked)
+    fail($sformatf("%0d error events for %0d timed-out walks", ras_count - events, Blocked));
+  if (last_ras[RASE_CLASS_LSB+:RAS_CLASS_W] != RAS_TIMEOUT) fail("last event is not a timeout");
+  if (ad_withdrawn == 0) fail("no held update was withdrawn");
+  if (cancel_count - cancels != ad_withdrawn)
+    fail("a cancel was raised for a walk with nothing at the update engine or memory port");
+  if (excl_writes != writes0) fail("an exclusive write was made while the hand-over was blocked");
+  foreach (vas[k])
+    if (ref_walk(0, hctx.s1root, 0, vas[k], 1, 0).nupd != 1)
+      fail($sformatf("access flag of vpn %h changed by a walk that timed out", vas[k]));
+
+  $display("update_stall: later walks of the same pages set their access flags");
+  ad_block = 0;
+  csr_walk_timeout = 20'd65536;
+  foreach (vas[k]) issue(hctx, vas[k], 1, 0, k % NUM_SLICES);
+  drain();
+  foreach (vas[k])
+    if (ref_walk(0, hctx.s1root, 0, vas[k], 1, 0).nupd != 0)
+      fail($sformatf("access flag of vpn %h left clear", vas[k]));
+endtask
+
+// An invalidation that stales a walk during its update pair
+task automatic t_abort();
+  localparam int Limit = 800;
+  localparam int Rounds = 6;
+  bit [35:0] va;
+  longint t0;
+  int aborted0;
+  int ok0;
+
+  $display("abort: host by-VA from another ASID during the access-flag pair, limit %0d", Limit);
+  csr_walk_timeout = Limit;
+  for (int n = 0; n < Rounds; n++) begin
+    bit [INVD_W-1:0] q[$];
+    va = map_host(0, HL_RWXU & ~64'h400);
+    aborted0 = aborted_count;
+    ok0 = ok_count;
+
+    // Hold the update until late in the walk's count, then stale the walk
+    ad_block = 1;
+    t0 = cycle;
+    issue(hctx, va, 1, 0);
+    while (cycle - t0 < Limit - 150 + 10 * n) @(posedge clk);
+    if (!ad_valid) fail("the walk has not reached its update");
+    ad_block = 0;
+    while (!(ad_valid && ad_ready)) @(posedge clk);
+    repeat (n % 3) @(posedge clk);
+    q.push_back(inv_desc(INV_HOST_VA, va, hctx.tagid + 1, 0));
+    broadcast(q);
+    drain();
+
+    // The restart also restarts the count, so the walk outlives the limit
+    if (aborted_count != aborted0 + 1)
+      fail($sformatf("%0d aborted updates, expected one", aborted_count - aborted0));
+    if (ok_count != ok0 + 1) fail("the restarted walk did not translate");
+    if (cycle - t0 <= Limit) fail($sformatf("walk ended %0d cycles after its start", cycle - t0));
+    if (ref_walk(0, hctx.s1root, 0, va, 1, 0).nupd != 0) fail("access flag left clear");
+  end
+  csr_walk_timeout = 20'd65536;
+endtask
+
+// Broadcasts aimed at the ends of concurrent walks
+// A read of a final leaf marks the end of a walk. Each page has its own 1 GiB
+// region, so a region descriptor from another tag ID stales only the walks of
+// that page and clears no walk-cache entry.
+bit [INVD_W-1:0] end_desc[bit [47:0]];
+bit [47:0] last_rd_addr[NUM_WALKERS];
+bit aim_en = 0;
+longint aim_due = -1;
+bit [INVD_W-1:0] aim_desc;
+
+always @(posedge clk) begin
+  if (rst_n && rd_valid && rd_ready) last_rd_addr[rd_ctx] = rd_addr;
+  if (rst_n && aim_en && rd_rsp_valid && aim_due < 0) begin
+    automatic bit [47:0] a = last_rd_addr[rd_rsp_ctx];
+    if (end_desc.exists(a) && $urandom_range(0, 2) != 0) begin
+      aim_due  = cycle + $urandom_range(0, 7);
+      aim_desc = end_desc[a];
+    end
+  end
+end
+
+task automatic t_stale_ends();
+  localparam int Walks = 1200;
+  localparam int Nested = 96;
+  localparam int Host = 32;
+  bit [35:0] pages[$];
+  bit is_host[$];
+  bit stop = 0;
+  int ok0;
+  int batches = 0;
+  int stale0 = stale_seen;
+
+  $display("stale_ends: %0d walks over %0d nested and %0d host pages", Walks, Nested, Host);
+  lat_min = 2;
+  lat_max = 12;
+  use_nested();
+  for (int k = 0; k < Nested + Host; k++) begin
+    bit [35:0] va;
+    bit [35:0] ipa;
+    if (k < Nested) begin
+      va = map_nested(0, $urandom_range(0, 2), GL_ALL, HL_S2);
+      ipa = grd(gtable_of(nctx.s1root, va, 3), idx(va, 3)) >> 12;
+      end_desc[hleaf_addr(nctx.s2root, ipa)] =
+          inv_desc(INV_GUEST_VA, va, nctx.tagid + 1, nctx.vmid);
+    end else begin
+      va = map_host(0, HL_RWXU);
+      end_desc[hleaf_addr(hctx.s1root, va)] = inv_desc(INV_HOST_VA, va, hctx.tagid + 1, 0);
+    end
+    pages.push_back(va);
+    is_host.push_back(k >= Nested);
+  end
+
+  check_ntlb_fills = 1;
+  ok0 = ok_count;
+  aim_en = 1;
+  fork
+    begin
+      for (int n = 0; n < Walks; n++) begin
+        int k = $urandom_range(0, pages.size() - 1);
+        issue(is_host[k] ? hctx : nctx, pages[k], $urandom_range(0, 2), 0);
+      end
+      drain();
+      stop = 1;
+    end
+    begin
+      while (!stop) begin
+        @(posedge clk);
+        if (aim_due >= 0 && cycle >= aim_due) begin
+          bit [INVD_W-1:0] q[$];
+
+          // Start a batch only while no old fill is held, as the shootdown unit does
+          if (!old_fill) begin
+            q.push_back(aim_desc);
+            broadcast(q);
+            batches++;
+          end
+          aim_due = -1;
+        end
+      end
+    end
+  join
+  aim_en = 0;
+  check_ntlb_fills = 0;
+  lat_min = 60;
+  lat_max = 60;
+  $display("stale_ends: %0d batches, %0d cycles with a stale walk, %0d results after a descriptor",
+           batches, stale_seen - stale0, held_checks);
+  if (ok_count - ok0 != Walks)
+    fail($sformatf("%0d of %0d walks translated", ok_count - ok0, Walks));
+  if (batches < Walks / 4) fail($sformatf("only %0d batches were aimed", batches));
+  if (stale_seen == stale0) fail("no walk was marked stale");
+  if (held_checks == 0) fail("no result followed a descriptor");
+endtask
+
+// Walk timeout disabled against a read that takes longer than the count
+task automatic t_timeout_off();
+  localparam int Hold = 20000;
+  bit [35:0] va;
+  bit [35:0] tbl;
+  longint t0;
+  int ok0;
+  int events;
+
+  $display("timeout_off: a descriptor read held for %0d cycles with the timeout disabled", Hold);
+  use_nested();
+  va = new_fault_va(0);
+  void'(map_nested_at(nctx, va, 0, 0, GL_ALL, HL_S2));
+  tbl = gtable_of(nctx.s1root, va, 2);
+  hold_addr = {ipa_to_pa(tbl), idx(va, 2), 3'b000};
+  hold_cycles = Hold;
+  csr_walk_timeout = 0;
+  ok0 = ok_count;
+  events = ras_count;
+  t0 = cycle;
+  issue(nctx, va, 1, 0);
+  drain(Hold + 100000);
+  $display("timeout_off: the walk ended after %0d cycles", cycle - t0);
+  if (ok_count != ok0 + 1) fail("the walk did not translate");
+  if (ras_count != events) fail("an error event was raised");
+  if (cycle - t0 < Hold) fail("the held read was not held");
+  hold_addr = 48'hffff_ffff_fff8;
+  hold_cycles = 0;
+
+  csr_walk_timeout = 20'd65536;
 endtask
 
 task automatic run_test(string name);
@@ -1126,6 +1404,10 @@ task automatic run_test(string name);
     "reset": t_reset();
     "vmids": t_vmids();
     "ntlb_fills": t_ntlb_fills();
+    "update_stall": t_update_stall();
+    "abort": t_abort();
+    "stale_ends": t_stale_ends();
+    "timeout_off": t_timeout_off();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
