@@ -4,7 +4,8 @@
 #   reset runs dv/netlist/tb_reset.v on the netlist in Icarus, test runs the top-level
 #   smoke test on it in Verilator. PST_NETLIST=file checks another netlist of the same
 #   build, such as an edited copy, and skips synthesis. PST_ICARUS_LIMIT and
-#   PST_VERILATOR_LIMIT set the build time limits in seconds (default 7200 each).
+#   PST_VERILATOR_LIMIT set the build time limits in seconds (default 7200 each), and
+#   PST_JOBS the Verilator and make jobs (default 2).
 # Icarus reads the netlist written as gate instances with the Yosys cell library, because
 # it elaborates hundreds of thousands of assignments in one module far more slowly.
 set -euo pipefail
@@ -15,44 +16,50 @@ work=$root/build/netlist
 cores=2
 slices=2
 walkers=8
+jobs=${PST_JOBS:-2}
 [ "$check" = reset ] || [ "$check" = test ] || { echo "usage: syn/netlist.sh reset|test"; exit 1; }
 for tool in yosys iverilog vvp verilator /usr/bin/time; do
   command -v "$tool" >/dev/null || { echo "netlist: $tool not found"; exit 1; }
 done
+clang=$(command -v clang++ || command -v clang++-14 || true)
+[ "$check" = reset ] || [ -n "$clang" ] || { echo "netlist: clang++ not found"; exit 1; }
 mkdir -p "$work"
 default=$work/pst_layout$([ "$check" = reset ] && echo _gates || true).v
 netlist=${PST_NETLIST:-$default}
 simcells=$(yosys-config --datdir)/simcells.v
 files=$(grep -v '^+incdir' rtl/pst_full.f | tr '\n' ' ')
 
-# Synthesize when the netlist is missing or older than the RTL. Hold a lock, so that both
-# checks started together synthesize once, and replace each form only when it is complete,
-# so that a check already running keeps reading the netlist it started with.
+# Keep pst_sram_1p a black box, so that simulation uses its behavioural model as the
+# layout flow uses a macro, and drop initial values as the flow does.
+slang_args="-D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions --top pst_top -I rtl/include \
+  -G NUM_CORES=$cores -G NUM_SLICES=$slices -G NUM_WALKERS=$walkers --blackboxed-module pst_sram_1p \
+  --map-keyword-version 1364-2005+rtl/*.v"
+recipe="
+  read_slang $slang_args $files
+  setattr -unset init
+  hierarchy -check -top pst_top
+  synth -top pst_top -flatten -noabc
+  setattr -unset init
+  check -assert
+  stat
+  splitnets
+  opt_clean
+  write_verilog -noattr $work/pst_layout_raw.v
+  write_verilog -noattr -noexpr $work/pst_layout_gates_raw.v
+"
+
+# Synthesize when the netlist is missing, older than the RTL or made by other commands.
+# Hold a lock, so that both checks started together synthesize once, and replace each form
+# only when it is complete, so that a check already running keeps its netlist.
 exec 9>"$work/synth.lock"
 flock 9
 if [ -z "${PST_NETLIST:-}" ] && { [ ! -s "$netlist" ] ||
-  [ -n "$(find rtl syn/netlist.sh -newer "$netlist" -type f | head -1)" ]; }; then
+  [ -n "$(find rtl \( -name '*.v' -o -name '*.vh' \) -newer "$netlist" | head -1)" ] ||
+  [ "$(cat "$work/synth_recipe.txt" 2>/dev/null)" != "$(printf '%s' "$recipe")" ]; }; then
   echo "== synthesis of pst_top ($cores cores, $slices slices, $walkers walkers), log in $work/synth.log"
   start=$(date +%s)
-  slang_args="-D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions --top pst_top -I rtl/include \
-    -G NUM_CORES=$cores -G NUM_SLICES=$slices -G NUM_WALKERS=$walkers --blackboxed-module pst_sram_1p \
-    --map-keyword-version 1364-2005+rtl/*.v"
-
-  # Keep pst_sram_1p a black box, so that simulation uses its behavioural model as the
-  # layout flow uses a macro, and drop initial values as the flow does.
-  if ! nice -n 10 yosys -q -l "$work/synth.log" -p "
-      read_slang $slang_args $files
-      setattr -unset init
-      hierarchy -check -top pst_top
-      synth -top pst_top -flatten -noabc
-      setattr -unset init
-      check -assert
-      stat
-      splitnets
-      opt_clean
-      write_verilog -noattr $work/pst_layout_raw.v
-      write_verilog -noattr -noexpr $work/pst_layout_gates_raw.v
-    " >/dev/null; then
+  rm -f "$work/synth_recipe.txt"
+  if ! nice -n 10 yosys -q -l "$work/synth.log" -p "$recipe" >/dev/null; then
     echo "netlist: synthesis failed (see $work/synth.log)"
     exit 1
   fi
@@ -100,6 +107,7 @@ if [ -z "${PST_NETLIST:-}" ] && { [ ! -s "$netlist" ] ||
   # List the flops without asynchronous reset by the register they come from
   python3 dv/netlist/flop_groups.py "$work/pst_layout_gates.v" "$work/flops_without_reset.txt" |
     sed 's/^/   /'
+  printf '%s' "$recipe" >"$work/synth_recipe.txt"
 fi
 flock -u 9
 [ -s "$netlist" ] || { echo "netlist: $netlist missing"; exit 1; }
@@ -147,21 +155,35 @@ if command -v ccache >/dev/null; then
   ccache -M 8G >/dev/null
 fi
 
-# Compile each generated file on its own and at -O0. With the default grouping into one
-# file per job gcc ran out of memory, and -O1 triples the compile time of a test this short.
-if ! /usr/bin/time -f "   built in %e s, %M kB peak" timeout "${PST_VERILATOR_LIMIT:-7200}" \
-  nice -n 10 verilator --binary --timing --assert -j 2 --output-groups 0 \
+# Translate the netlist and testbench, each generated file on its own
+start=$(date +%s)
+if ! /usr/bin/time -f "   translated in %e s, %M kB peak" timeout "${PST_VERILATOR_LIMIT:-7200}" \
+  nice -n 10 verilator --cc --exe --main --timing --assert -j "$jobs" --output-groups 0 \
   -O1 -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
   --top-module tb_top -GNUM_CORES=$cores -GNUM_SLICES=$slices -GNUM_WALKERS=$walkers \
   -f dv/netlist/tb.f "$netlist" -Mdir "$obj" -o sim >"$work/test_build_$tag.log" 2>&1; then
-  grep -E "%Error|error:|Killed" "$work/test_build_$tag.log" | head -20
+  grep -E "%Error" "$work/test_build_$tag.log" | head -20
   tail -2 "$work/test_build_$tag.log"
-  echo "netlist: Verilator build failed or ran past ${PST_VERILATOR_LIMIT:-7200} s" \
-    "(see $work/test_build_$tag.log)"
+  echo "netlist: Verilator failed or ran past ${PST_VERILATOR_LIMIT:-7200} s (see $work/test_build_$tag.log)"
   exit 1
 fi
-grep -E "^- Verilator: Walltime" "$work/test_build_$tag.log" | sed 's/^/   /'
+tail -1 "$work/test_build_$tag.log"
+
+# Compile with clang at -O0. gcc 12 spent 54 s and 9 GB on one 2 MB file of long XOR
+# chains (in overload resolution), where clang takes 10 s and 0.3 GB, and -O1 triples the
+# compile time of a test this short. Verilator names the header for gcc, so clang is given
+# it with -include-pch. The make runs on its own, so that the 4 GB Verilator process is
+# not held during the compile.
+if ! /usr/bin/time -f "   compiled in %e s, %M kB peak" \
+  timeout $((${PST_VERILATOR_LIMIT:-7200} - $(date +%s) + start)) \
+  nice -n 10 make -C "$obj" -f Vtb_top.mk -j "$jobs" OPT_FAST=-O0 OPT_SLOW=-O0 CXX="$clang" \
+  CFG_CXXFLAGS_COROUTINES=-std=gnu++20 "VK_PCH_I_FAST=-include-pch Vtb_top__pch.h.fast.gch" \
+  "VK_PCH_I_SLOW=-include-pch Vtb_top__pch.h.slow.gch" >>"$work/test_build_$tag.log" 2>&1; then
+  grep -E "error:|Killed" "$work/test_build_$tag.log" | head -20
+  tail -2 "$work/test_build_$tag.log"
+  echo "netlist: C++ compile failed or ran past ${PST_VERILATOR_LIMIT:-7200} s (see $work/test_build_$tag.log)"
+  exit 1
+fi
 tail -1 "$work/test_build_$tag.log"
 
 # Run the smoke test from random flop values

@@ -33,6 +33,7 @@ def main():
         return 1
     kinds = collections.Counter()
     groups = collections.Counter()
+    synchronous = collections.Counter()
     total = 0
     with open(sys.argv[1]) as netlist:
         for line in netlist:
@@ -44,6 +45,8 @@ def main():
             kinds[kind] += 1
             if not ASYNC.match(kind):
                 groups[register_of(instance)] += 1
+                if kind.startswith("SDFF"):
+                    synchronous[register_of(instance)] += 1
 
     if total == 0:
         print("flop_groups: no flop cells found in", sys.argv[1])
@@ -52,8 +55,10 @@ def main():
     # Report the cell kinds, then the register groups by size
     lines = [f"flops: {total}, without asynchronous reset: {sum(groups.values())}", ""]
     lines += [f"{count:8d}  {kind}" for kind, count in sorted(kinds.items())]
-    lines.append("")
-    lines += [f"{count:8d}  {name}" for name, count in sorted(groups.items(), key=lambda item: (-item[1], item[0]))]
+    lines += ["", "The sync column counts the flops mapped with a synchronous set or clear.", ""]
+    lines.append("   flops      sync  register")
+    ordered = sorted(groups.items(), key=lambda item: (-item[1], item[0]))
+    lines += [f"{count:8d}  {synchronous[name]:8d}  {name}" for name, count in ordered]
     text = "\n".join(lines) + "\n"
     if len(sys.argv) > 2:
         with open(sys.argv[2], "w") as report:

@@ -57,13 +57,9 @@ def invert_output(lines, port, bit):
             if not 0 <= int(bit) < width:
                 sys.exit(f"mutate: {port} has no bit {bit}")
 
-            # Drive the port through a copy of its value with one bit flipped
-            source = f"{port}_mutated"
-            lines[index] = (
-                f"  wire [{width - 1}:0] {source};\n"
-                f"  assign {source} = {match.group(1)};\n"
-                f"  assign {port} = {source} ^ {width}'d{1 << int(bit)};\n"
-            )
+            # Flip the bit in the same assignment and add no net, so that a Verilator build
+            # of the copy differs from that of the netlist in as few files as possible
+            lines[index] = f"  assign {port} = ({match.group(1)}) ^ {width}'d{1 << int(bit)};\n"
             return f"{port}[{bit}] inverted"
     sys.exit(f"mutate: no assignment to output {port} found")
 
