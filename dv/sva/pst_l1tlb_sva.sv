@@ -218,24 +218,53 @@ module pst_l1_array_sva #(
   initial dup_check_en = !$test$plusargs("l1_sva_no_dup");
 
   // No two sound entries that one lookup could both hit
+  // Only pairs with an entry whose valid bit, check result, tag or size
+  // changed since the last cycle can have become duplicates, so only those
+  // are compared. Every pair is compared in the first cycle after reset.
+  reg check_all_q;
+  reg [ENTRIES-1:0] vld_prev_q;
+  reg [ENTRIES-1:0] err_prev_q;
+  reg [TAG_W-1:0] tag_prev_q[0:ENTRIES-1];
+  reg [1:0] size_prev_q[0:ENTRIES-1];
+  reg [ENTRIES-1:0] changed;
+  integer k;
+
+  always @(posedge clk) begin
+    check_all_q <= !rst_n;
+    vld_prev_q  <= l1_vld_q;
+    err_prev_q  <= l1_err_s1;
+    for (k = 0; k < ENTRIES; k = k + 1) begin
+      tag_prev_q[k]  <= l1_tag_q[k];
+      size_prev_q[k] <= l1_data_q[k][37:36];
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && dup_check_en) begin
       for (i = 0; i < ENTRIES; i = i + 1) begin
-        for (j = i + 1; j < ENTRIES; j = j + 1) begin
-          if (l1_vld_q[i] && l1_vld_q[j] && !l1_err_s1[i] && !l1_err_s1[j]) begin
-            size_i = l1_data_q[i][37:36];
-            size_j = l1_data_q[j][37:36];
-            size_max = (size_i > size_j) ? size_i : size_j;
-            same_ctx = (l1_tag_q[i][17:0] == l1_tag_q[j][17:0]) &&
-                (l1_tag_q[i][66] || l1_tag_q[j][66] || (l1_tag_q[i][65:18] == l1_tag_q[j][65:18]));
-            case (size_max)
-              2'd1: same_page = (l1_tag_q[i][102:76] == l1_tag_q[j][102:76]);
-              2'd2: same_page = (l1_tag_q[i][102:85] == l1_tag_q[j][102:85]);
-              default: same_page = (l1_tag_q[i][102:67] == l1_tag_q[j][102:67]);
-            endcase
-            a_no_duplicate :
-            assert (!(same_ctx && same_page))
-            else $error("pst_l1_array_sva: entries %0d and %0d hold one page", i, j);
+        changed[i] = check_all_q || (vld_prev_q[i] != l1_vld_q[i]) ||
+            (err_prev_q[i] != l1_err_s1[i]) || (tag_prev_q[i] != l1_tag_q[i]) ||
+            (size_prev_q[i] != l1_data_q[i][37:36]);
+      end
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (changed[i] && l1_vld_q[i] && !l1_err_s1[i]) begin
+          for (j = 0; j < ENTRIES; j = j + 1) begin
+            if (j != i && !(changed[j] && j < i) && l1_vld_q[j] && !l1_err_s1[j]) begin
+              size_i = l1_data_q[i][37:36];
+              size_j = l1_data_q[j][37:36];
+              size_max = (size_i > size_j) ? size_i : size_j;
+              same_ctx = (l1_tag_q[i][17:0] == l1_tag_q[j][17:0]) &&
+                  (l1_tag_q[i][66] || l1_tag_q[j][66] ||
+                   (l1_tag_q[i][65:18] == l1_tag_q[j][65:18]));
+              case (size_max)
+                2'd1: same_page = (l1_tag_q[i][102:76] == l1_tag_q[j][102:76]);
+                2'd2: same_page = (l1_tag_q[i][102:85] == l1_tag_q[j][102:85]);
+                default: same_page = (l1_tag_q[i][102:67] == l1_tag_q[j][102:67]);
+              endcase
+              a_no_duplicate :
+              assert (!(same_ctx && same_page))
+              else $error("pst_l1_array_sva: entries %0d and %0d hold one page", i, j);
+            end
           end
         end
       end
