@@ -1,0 +1,39 @@
+[tasks]
+own
+once
+page
+cover
+
+[options]
+own: mode prove
+once: mode bmc
+once: depth 30
+page: mode bmc
+page: depth 24
+cover: mode cover
+cover: depth 20
+
+[engines]
+own: abc pdr
+once: abc bmc3
+page: abc bmc3
+cover: smtbmc boolector
+
+[script]
+own: read_slang -I. -DFORMAL_OWN pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
+once: read_slang -I. -DFORMAL_ANSWER pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
+page: read_slang -I. -DFORMAL_ANSWER -DFORMAL_PAGE pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
+cover: read_slang -I. -DFORMAL_COVER pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
+prep -top pst_mshr_formal
+async2sync
+flatten
+techmap t:$shiftx
+opt -fast
+setundef -anyseq
+
+[files]
+../../rtl/pst_l2_mshr.v
+../../rtl/pst_rr_arb.v
+pst_mshr_formal.sv
+../../rtl/include/pst_defs.vh
+../../rtl/include/pst_inv_match.vh

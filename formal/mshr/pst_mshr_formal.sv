@@ -1,0 +1,519 @@
+// Slice miss handling proof harness
+
+module pst_mshr_formal (
+    clk,
+    rst_n,
+    new_s0,
+    new_src,
+    new_mqid,
+    new_acc,
+    new_user,
+    new_core,
+    new_ctx,
+    new_vpn,
+    s3_hit,
+    replay_grant,
+    wreq_ready,
+    wrsp_valid,
+    wrsp_mshr,
+    wrsp_status,
+    wrsp_size,
+    wrsp_gsize,
+    wrsp_global,
+    wrsp_epoch,
+    slice_epoch,
+    batch_single,
+    batch_desc_in,
+    fill_grant,
+    bc_valid,
+    fwd_grant,
+    trk_src,
+    trk_mqid
+);
+
+  localparam NUM_MSHRS = 2;
+  localparam NUM_WAITERS = 2;
+  localparam NUM_REPLAYS = 2;
+
+  `include "pst_defs.vh"
+
+  localparam WT_CNT_W = $clog2(NUM_WAITERS + 1);
+  localparam RP_CNT_W = $clog2(NUM_REPLAYS + 1);
+
+  // Request fields that the harness keeps free: source, ID, access, core
+  // and one bit each of the context and the VPN, so that keys can be equal
+  // or differ
+  localparam P_W = TLB_ID_W + MQ_ID_W + ACC_W + 1 + CORE_W + 2;
+
+  input clk;
+  input rst_n;
+  input new_s0;
+  input [TLB_ID_W-1:0] new_src;
+  input [MQ_ID_W-1:0] new_mqid;
+  input [ACC_W-1:0] new_acc;
+  input new_user;
+  input [CORE_W-1:0] new_core;
+  input new_ctx;
+  input new_vpn;
+  input s3_hit;
+  input replay_grant;
+  input wreq_ready;
+  input wrsp_valid;
+  input [MSHR_ID_W-1:0] wrsp_mshr;
+  input [STATUS_W-1:0] wrsp_status;
+  input [SIZE_W-1:0] wrsp_size;
+  input [SIZE_W-1:0] wrsp_gsize;
+  input wrsp_global;
+  input [EPOCH_W-1:0] wrsp_epoch;
+  input [EPOCH_W-1:0] slice_epoch;
+  input batch_single;
+  input [INVD_W-1:0] batch_desc_in;
+  input fill_grant;
+  input bc_valid;
+  input fwd_grant;
+  input [TLB_ID_W-1:0] trk_src;
+  input [MQ_ID_W-1:0] trk_mqid;
+
+  // Build a request from its free fields and take it apart again
+  function automatic [SREQ_W-1:0] make_req;
+    input [P_W-1:0] fields;
+    reg [CTX_W-1:0] ctx;
+    reg [ PN_W-1:0] vpn;
+    begin
+      ctx = {CTX_W{1'b0}};
+      ctx[CTX_VMID_LSB] = fields[1];
+      vpn = {{(PN_W - 1) {1'b0}}, fields[0]};
+      make_req = {
+        fields[P_W-1-:TLB_ID_W],
+        ctx,
+        fields[2+:CORE_W],
+        fields[2+CORE_W],
+        fields[3+CORE_W+:ACC_W],
+        vpn,
+        fields[3+CORE_W+ACC_W+:MQ_ID_W]
+      };
+    end
+  endfunction
+
+  function automatic [P_W-1:0] req_fields;
+    input [SREQ_W-1:0] req;
+    begin
+      req_fields = {
+        req[SREQ_SRC_LSB+:TLB_ID_W],
+        req[MREQ_MQID_LSB+:MQ_ID_W],
+        req[MREQ_ACC_LSB+:ACC_W],
+        req[MREQ_USER_LSB],
+        req[MREQ_CORE_LSB+:CORE_W],
+        req[MREQ_CTX_LSB+CTX_VMID_LSB],
+        req[MREQ_VPN_LSB]
+      };
+    end
+  endfunction
+
+  // Field positions in the compact form
+  localparam F_SRC = P_W - TLB_ID_W;
+  localparam F_MQID = F_SRC - MQ_ID_W;
+  localparam F_ACC = F_MQID - ACC_W;
+  localparam F_USER = F_ACC - 1;
+  localparam F_KEY = 0;
+
+  // Keep the descriptor's type and the key bits that requests can vary
+  localparam [INVD_W-1:0] DESC_MASK = ({{(INVD_W - 1) {1'b0}}, 1'b1} << INVD_VMID_LSB) |
+      ({{(INVD_W - 1) {1'b0}}, 1'b1} << INVD_TAGID_LSB) |
+      ({{(INVD_W - 1) {1'b0}}, 1'b1} << INVD_PAGE_LSB) | {{(INVD_W - INV_TYPE_W) {1'b0}}, {INV_TYPE_W{1'b1}}};
+  wire [INVD_W-1:0] batch_desc = batch_desc_in & DESC_MASK;
+
+  // Vary one bit each of the source and the ID, which is enough to tell the
+  // tracked request from others, because the MSHRs only store and return them
+  wire [P_W-1:0] new_fields = {
+    {(TLB_ID_W - 1) {1'b0}},
+    new_src[0],
+    {(MQ_ID_W - 1) {1'b0}},
+    new_mqid[0],
+    new_acc,
+    new_user,
+    {CORE_W{1'b0}},
+    new_ctx,
+    new_vpn
+  };
+
+  // Slice pipeline, S0 to S3
+  reg [3:1] pipe_valid_q;
+  reg [3:1] pipe_replay_q;
+  reg [P_W-1:0] pipe_fields_q[1:3];
+
+  wire s3_valid = pipe_valid_q[3];
+  wire s3_replay = pipe_replay_q[3];
+  wire s3_miss = !s3_hit;
+  wire [SREQ_W-1:0] s3_req = make_req(pipe_fields_q[3]);
+
+  wire wreq_valid;
+  wire [WREQ_W-1:0] wreq;
+  wire [RREC_W-1:0] wrsp_rec;
+  wire fill_valid;
+  wire [CTX_W-1:0] fill_ctx;
+  wire [PN_W-1:0] fill_vpn;
+  wire [RREC_W-1:0] fill_rec;
+  wire fwd_valid;
+  wire [TLB_ID_W-1:0] fwd_dest;
+  wire [MQ_ID_W-1:0] fwd_mqid;
+  wire [RREC_W-1:0] fwd_rec;
+  wire replay_valid;
+  wire [SREQ_W-1:0] replay_req;
+  wire [WT_CNT_W-1:0] free_waiters;
+  wire [RP_CNT_W-1:0] free_replays;
+  wire park_wait;
+  wire old_fill;
+
+  pst_l2_mshr #(
+      .NUM_MSHRS  (NUM_MSHRS),
+      .NUM_WAITERS(NUM_WAITERS),
+      .NUM_REPLAYS(NUM_REPLAYS)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s3_valid(s3_valid),
+      .s3_miss(s3_miss),
+      .s3_replay(s3_replay),
+      .s3_req(s3_req),
+      .wreq_valid(wreq_valid),
+      .wreq_ready(wreq_ready),
+      .wreq(wreq),
+      .wrsp_valid(wrsp_valid),
+      .wrsp_mshr(wrsp_mshr),
+      .wrsp_rec(wrsp_rec),
+      .slice_epoch(slice_epoch),
+      .batch_single(batch_single),
+      .batch_desc(batch_desc),
+      .fill_valid(fill_valid),
+      .fill_ctx(fill_ctx),
+      .fill_vpn(fill_vpn),
+      .fill_rec(fill_rec),
+      .fill_grant(fill_grant),
+      .bc_valid(bc_valid),
+      .fwd_valid(fwd_valid),
+      .fwd_dest(fwd_dest),
+      .fwd_mqid(fwd_mqid),
+      .fwd_rec(fwd_rec),
+      .fwd_grant(fwd_grant),
+      .replay_valid(replay_valid),
+      .replay_req(replay_req),
+      .replay_grant(replay_grant),
+      .free_waiters(free_waiters),
+      .free_replays(free_replays),
+      .park_wait(park_wait),
+      .old_fill(old_fill)
+  );
+
+  // Reset in the first cycle only
+  reg started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  always @(*) begin
+    if (!started)
+      assume (!rst_n);
+      else assume (rst_n);
+  end
+
+  // Tracked request, by source TLB and miss-queue ID
+  reg [TLB_ID_W-1:0] trk_src_q;
+  reg [ MQ_ID_W-1:0] trk_mqid_q;
+
+  always @(posedge clk) begin
+    trk_src_q  <= trk_src;
+    trk_mqid_q <= trk_mqid;
+  end
+
+  always @(*) begin
+    if (started) assume (trk_src == trk_src_q && trk_mqid == trk_mqid_q);
+    assume (trk_src < 2 && trk_mqid < 2);
+  end
+
+  function automatic is_trk;
+    input [P_W-1:0] fields;
+    begin
+      is_trk = fields[F_SRC+:TLB_ID_W] == trk_src && fields[F_MQID+:MQ_ID_W] == trk_mqid;
+    end
+  endfunction
+
+  // Admit lookups to S0 as the slice does: a waiter for every lookup in
+  // flight, one more for the parked head when a new lookup enters, and a
+  // park slot for every new lookup in flight
+  wire [2:0] lk_inflight = pipe_valid_q[1] + pipe_valid_q[2] + pipe_valid_q[3];
+  wire [2:0] new_inflight = (pipe_valid_q[1] && !pipe_replay_q[1]) +
+      (pipe_valid_q[2] && !pipe_replay_q[2]) + (pipe_valid_q[3] && !pipe_replay_q[3]);
+  wire new_take = new_s0 && !replay_grant;
+  wire [P_W-1:0] replay_fields = req_fields(replay_req);
+
+  reg trk_open_q;
+
+  always @(*) begin
+    assume (new_acc != 2'd3);
+    if (rst_n) begin
+      assume (!replay_grant || (replay_valid && free_waiters > lk_inflight));
+      assume (!new_take || free_waiters > lk_inflight + park_wait);
+      assume (!new_take || free_replays > new_inflight);
+
+      // A TLB's ID names one request until it is answered
+      assume (!(new_take && is_trk(new_fields)) || !trk_open_q);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_valid_q  <= 3'b000;
+      pipe_replay_q <= 3'b000;
+    end else begin
+      pipe_valid_q  <= {pipe_valid_q[2:1], replay_grant || new_take};
+      pipe_replay_q <= {pipe_replay_q[2:1], replay_grant};
+    end
+  end
+
+  always @(posedge clk) begin
+    pipe_fields_q[1] <= replay_grant ? replay_fields : new_fields;
+    pipe_fields_q[2] <= pipe_fields_q[1];
+    pipe_fields_q[3] <= pipe_fields_q[2];
+  end
+
+  // Grants only for a valid offer, and no array write in a broadcast cycle
+  always @(*) begin
+    if (rst_n) begin
+      assume (!fwd_grant || fwd_valid);
+      assume (!fill_grant || (fill_valid && !bc_valid));
+    end
+  end
+
+  // Walker: answers only an accepted request, tagging the result with the
+  // request's key, access type and privilege
+  reg [NUM_MSHRS-1:0] walk_pend_q;
+  reg [1:0] walk_key_q[0:NUM_MSHRS-1];
+  reg [2:0] walk_kind_q[0:NUM_MSHRS-1];
+  wire walk_take = wreq_valid && wreq_ready;
+  wire [MSHR_ID_W-1:0] walk_id = wreq[MREQ_MQID_LSB+:MSHR_ID_W];
+  integer m;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_pend_q <= {NUM_MSHRS{1'b0}};
+    end else begin
+      for (m = 0; m < NUM_MSHRS; m = m + 1) begin
+        if (wrsp_valid && wrsp_mshr == m) walk_pend_q[m] <= 1'b0;
+        if (walk_take && walk_id == m) walk_pend_q[m] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (m = 0; m < NUM_MSHRS; m = m + 1) begin
+      if (walk_take && walk_id == m) begin
+        walk_key_q[m]  <= {wreq[MREQ_CTX_LSB+CTX_VMID_LSB], wreq[MREQ_VPN_LSB]};
+        walk_kind_q[m] <= {wreq[MREQ_USER_LSB], wreq[MREQ_ACC_LSB+:ACC_W]};
+      end
+    end
+  end
+
+  wire [1:0] rsp_key = walk_key_q[wrsp_mshr[0]];
+  wire [2:0] rsp_kind = walk_kind_q[wrsp_mshr[0]];
+
+  assign wrsp_rec = {
+    wrsp_epoch,
+    {(RREC_EPOCH_LSB - RREC_PERM_LSB - PERM_W) {1'b0}},
+    1'b0,
+    rsp_kind,
+    {(PN_W - 2) {1'b0}},
+    rsp_key,
+    wrsp_global,
+    wrsp_gsize,
+    wrsp_size,
+    wrsp_status
+  };
+
+  always @(*) begin
+    if (rst_n) begin
+      assume (!wrsp_valid || (wrsp_mshr < NUM_MSHRS && walk_pend_q[wrsp_mshr[0]]));
+      assume (wrsp_status != 2'd3 && wrsp_size != 2'd3 && wrsp_gsize != 2'd3);
+    end
+  end
+
+  // Follow the tracked request from S0 to its answer
+  reg [1:0] trk_key_q;
+  reg [2:0] trk_kind_q;
+
+  wire trk_enter = new_take && is_trk(new_fields);
+  wire trk_hit = s3_valid && !s3_miss && is_trk(pipe_fields_q[3]);
+  wire trk_fwd = fwd_grant && fwd_dest == trk_src && fwd_mqid == trk_mqid;
+  wire [1:0] fwd_key = fwd_rec[RREC_PPN_LSB+:2];
+  wire [2:0] fwd_kind = fwd_rec[RREC_PERM_LSB+:3];
+  wire fwd_ok = fwd_rec[RREC_STATUS_LSB+:STATUS_W] == STATUS_OK;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_open_q <= 1'b0;
+      trk_key_q  <= 2'b00;
+      trk_kind_q <= 3'b000;
+    end else begin
+      if (trk_hit || trk_fwd) trk_open_q <= 1'b0;
+      if (trk_enter) begin
+        trk_open_q <= 1'b1;
+        trk_key_q  <= new_fields[F_KEY+:2];
+        trk_kind_q <= {new_fields[F_USER], new_fields[F_ACC+:ACC_W]};
+      end
+    end
+  end
+
+  // Places that can hold the tracked request
+  reg trk_in_pipe;
+  reg trk_waits;
+  reg trk_parked;
+  integer w;
+  integer r;
+
+  always @(*) begin
+    trk_in_pipe = 1'b0;
+    for (r = 1; r <= 3; r = r + 1) begin
+      if (pipe_valid_q[r] && is_trk(pipe_fields_q[r])) trk_in_pipe = 1'b1;
+    end
+    trk_waits = 1'b0;
+    for (w = 0; w < NUM_WAITERS; w = w + 1) begin
+      if (u_dut.wt_valid_q[w] && u_dut.wt_dest_q[w] == trk_src && u_dut.wt_mqid_q[w] == trk_mqid)
+        trk_waits = 1'b1;
+    end
+    trk_parked = 1'b0;
+    for (r = 0; r < NUM_REPLAYS; r = r + 1) begin
+      if (r < u_dut.rp_count_q && is_trk(
+              req_fields(u_dut.rp_req_q[(u_dut.rp_head_q+r)%NUM_REPLAYS])
+          ))
+        trk_parked = 1'b1;
+    end
+  end
+
+`ifdef FORMAL_ANSWER
+  // Copies of the tracked request, and replays of the parked head
+  reg [2:0] trk_copies;
+  reg replay_whole;
+
+  always @(*) begin
+    trk_copies   = 3'd0;
+    replay_whole = 1'b1;
+    for (r = 1; r <= 3; r = r + 1) begin
+      if (pipe_valid_q[r] && !pipe_replay_q[r] && is_trk(pipe_fields_q[r]))
+        trk_copies = trk_copies + 1'b1;
+      if (pipe_valid_q[r] && pipe_replay_q[r] &&
+          (u_dut.rp_count_q == 0 || !u_dut.rp_busy_q ||
+           pipe_fields_q[r] != req_fields(
+              u_dut.rp_req_q[u_dut.rp_head_q]
+          )))
+        replay_whole = 1'b0;
+    end
+    for (w = 0; w < NUM_WAITERS; w = w + 1) begin
+      if (u_dut.wt_valid_q[w] && u_dut.wt_dest_q[w] == trk_src && u_dut.wt_mqid_q[w] == trk_mqid)
+        trk_copies = trk_copies + 1'b1;
+    end
+    for (r = 0; r < NUM_REPLAYS; r = r + 1) begin
+      if (r < u_dut.rp_count_q && is_trk(
+              req_fields(u_dut.rp_req_q[(u_dut.rp_head_q+r)%NUM_REPLAYS])
+          ))
+        trk_copies = trk_copies + 1'b1;
+    end
+  end
+
+  // The forward register names a waiter that is still valid
+  wire fwd_reg_ok = !u_dut.fwd_valid_q || (u_dut.wt_valid_q[u_dut.fwd_idx_q] &&
+      u_dut.fwd_dest_q == u_dut.wt_dest_q[u_dut.fwd_idx_q] &&
+      u_dut.fwd_mqid_q == u_dut.wt_mqid_q[u_dut.fwd_idx_q]);
+
+  // Counters and pointers that agree with the entries they count
+  reg [WT_CNT_W-1:0] waiters_free;
+
+  always @(*) begin
+    waiters_free = NUM_WAITERS;
+    for (w = 0; w < NUM_WAITERS; w = w + 1) waiters_free = waiters_free - u_dut.wt_valid_q[w];
+  end
+
+  wire counts_ok = u_dut.wt_free_cnt_q == waiters_free && u_dut.rp_count_q <= NUM_REPLAYS &&
+      u_dut.rp_tail_q == (u_dut.rp_head_q + u_dut.rp_count_q) % NUM_REPLAYS &&
+      free_waiters >= lk_inflight && free_replays >= new_inflight &&
+      u_dut.rp_busy_q == |(pipe_valid_q & pipe_replay_q);
+
+  // Check each group of rules together with the invariants that carry it,
+  // so that the engine works on one property that is inductive as a whole
+  wire once_rules =
+  // Answer the tracked request once
+  (!trk_hit || trk_open_q) && (!trk_fwd || trk_open_q) &&
+  // Keep an open request in exactly one place until it is answered
+  (trk_copies == (trk_open_q ? 3'd1 : 3'd0)) &&
+      (!trk_open_q || trk_in_pipe || trk_waits || trk_parked) &&
+  // Keep parked requests whole, and replay the head
+  (!replay_valid || replay_req == make_req(
+      replay_fields
+  )) && replay_whole && fwd_reg_ok && counts_ok;
+
+  // Key and kind of each MSHR, its walk and its result
+  reg page_helpers;
+
+  always @(*) begin
+    page_helpers = fwd_reg_ok && counts_ok && (!u_dut.fwd_valid_q || u_dut.wt_elig[u_dut.fwd_idx_q]);
+    for (w = 0; w < NUM_WAITERS; w = w + 1) begin
+      if (u_dut.wt_valid_q[w] && u_dut.wt_dest_q[w] == trk_src && u_dut.wt_mqid_q[w] == trk_mqid &&
+          ({u_dut.ms_ctx_q[u_dut.wt_mshr_q[w]][CTX_VMID_LSB], u_dut.ms_vpn_q[u_dut.wt_mshr_q[w]][0]} !=
+           trk_key_q || {u_dut.wt_user_q[w], u_dut.wt_acc_q[w]} != trk_kind_q))
+        page_helpers = 1'b0;
+    end
+    for (m = 0; m < NUM_MSHRS; m = m + 1) begin
+      if ((u_dut.ms_valid_q[m] && u_dut.ms_state_q[m] == 2'd1) != walk_pend_q[m])
+        page_helpers = 1'b0;
+      if (walk_pend_q[m] &&
+          (walk_key_q[m] != {u_dut.ms_ctx_q[m][CTX_VMID_LSB], u_dut.ms_vpn_q[m][0]} ||
+           walk_kind_q[m] != {u_dut.ms_user_q[m], u_dut.ms_acc_q[m]}))
+        page_helpers = 1'b0;
+      if (u_dut.ms_valid_q[m] && u_dut.ms_state_q[m] == 2'd2 &&
+          (u_dut.ms_rec_q[m][RREC_PPN_LSB+:2] != {u_dut.ms_ctx_q[m][CTX_VMID_LSB], u_dut.ms_vpn_q[m][0]} ||
+           u_dut.ms_rec_q[m][RREC_PERM_LSB+:3] != {u_dut.ms_user_q[m], u_dut.ms_acc_q[m]}))
+        page_helpers = 1'b0;
+    end
+  end
+
+  wire page_rules =
+  // Answer only with the request's own page
+  (!trk_fwd || fwd_key == trk_key_q) &&
+  // Give a fault or an error only to a waiter of the same access
+  (!(trk_fwd && !fwd_ok) || fwd_kind == trk_kind_q) && page_helpers;
+
+  always @(posedge clk) begin
+    if (rst_n && started) begin
+`ifdef FORMAL_PAGE
+      assert (page_rules);
+`else
+      assert (once_rules);
+`endif
+    end
+  end
+`endif
+
+`ifdef FORMAL_OWN
+  always @(posedge clk) begin
+    if (rst_n && started) begin
+      // One open MSHR per key
+      assert (!(u_dut.ms_valid_q == 2'b11 && u_dut.ms_open_q == 2'b11 &&
+                u_dut.ms_ctx_q[0] == u_dut.ms_ctx_q[1] && u_dut.ms_vpn_q[0] == u_dut.ms_vpn_q[1]));
+
+      // A waiter belongs to a live MSHR
+      for (w = 0; w < NUM_WAITERS; w = w + 1) begin
+        assert (!u_dut.wt_valid_q[w] || u_dut.ms_valid_q[u_dut.wt_mshr_q[w]]);
+      end
+
+      // One walk at a time per MSHR
+      assert (!walk_take || (walk_id < NUM_MSHRS && !walk_pend_q[walk_id[0]]));
+    end
+  end
+`endif
+
+`ifdef FORMAL_COVER
+  always @(posedge clk) begin
+    if (rst_n && started) begin
+      cover (trk_fwd && !fwd_ok);
+      cover (trk_hit && s3_replay);
+    end
+  end
+`endif
+
+endmodule
