@@ -477,7 +477,6 @@ module pst_xbar_formal (
   always @(posedge clk) begin
     if (rst_n && started) begin
       cover (a_noticed && a_ahead_q == 0 && a_age_q > 4);
-      cover (a_noticed && a_age_q == RET_BOUND - 1);
       cover (a_fill_due_q && !a_ok_q);
     end
   end

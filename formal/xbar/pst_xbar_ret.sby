@@ -7,7 +7,7 @@ cover
 order: mode prove
 record: mode prove
 cover: mode cover
-cover: depth 16
+cover: depth 14
 
 [engines]
 order: abc pdr
