@@ -78,6 +78,10 @@ module tb_walk;
 
   // Update engine to memory port
   logic xrd_valid, xrd_ready, xrd_rsp_valid, xwr_valid, xwr_ready, xwr_rsp_valid, xrel_valid;
+  logic [WCTX_W-1:0] xrd_ctx, xrd_rsp_ctx, xwr_ctx, xwr_rsp_ctx, xrel_ctx;
+  logic [PA_W-1:0] xrd_addr, xwr_addr;
+  logic [DESC_W-1:0] xrd_rsp_data, xwr_data;
+  logic [1:0] xrd_rsp_resp, xwr_rsp_resp;
 
   // Back-pressure between the walker and its read and update peers
   logic port_rd_valid, port_rd_ready, port_ad_valid, port_ad_ready;
@@ -105,10 +109,6 @@ module tb_walk;
       else ad_hold <= ad_block;
     end
   end
-  logic [WCTX_W-1:0] xrd_ctx, xrd_rsp_ctx, xwr_ctx, xwr_rsp_ctx, xrel_ctx;
-  logic [PA_W-1:0] xrd_addr, xwr_addr;
-  logic [DESC_W-1:0] xrd_rsp_data, xwr_data;
-  logic [1:0] xrd_rsp_resp, xwr_rsp_resp;
 
   // AXI
   logic [3:0] arid, rid, awid, bid;
