@@ -611,9 +611,21 @@ routing along the edges of the small units.
      - 596.6
      - 1.4
      - passes: every net routed, no DRC or antenna violation
+   * - ``xbar``
+     - ``NUM_CORES=2``, ``NUM_SLICES=2``
+     - 13,843
+     - 1,710.0
+     - 158.2
+     - 37.2
+     - 601.9
+     - 2.9
+     - passes: every net routed, no DRC or antenna violation
 
-``sdn`` took 21 minutes, ``axi`` 29 minutes and ``csr`` 42 minutes on a
-shared machine. The worst setup path of ``csr`` is the APB decode from
+``sdn`` took 21 minutes, ``axi`` 29 minutes, ``csr`` 42 minutes and ``xbar``
+97 minutes (70 of them in detailed routing, 4.8 GB peak) on a shared
+machine. The worst setup path of ``xbar`` runs from the miss-request input
+``l1_mreq`` to the output ``l1_mreq_ready`` through both port budgets, and its
+worst hold path at BC is ``xbar_won_q[1]`` to ``xbar_slot_held_q[5]``. The worst setup path of ``csr`` is the APB decode from
 ``apb_paddr`` to ``apb_pslverr``, which runs from input to output through
 both port budgets. Their
 worst hold paths at BC are ``sdn_slot_valid_q[1]`` (2.4 ps) and
@@ -639,7 +651,7 @@ The other units have no finished layout:
    * - ``ras``
      - killed for lack of memory in detailed routing on the earlier RTL, not
        run again.
-   * - ``xbar``, ``itlb``, ``l1tlb``, ``pwc``, ``walk``, ``l2slice``
+   * - ``itlb``, ``l1tlb``, ``pwc``, ``walk``, ``l2slice``
      - not run.
 
 Netlist checks
