@@ -119,8 +119,10 @@ or invalidated, and it can never produce a hit that passes the check.
 A clear flips the entry's parity bit together with its valid bit. A valid bit
 that later turns back on by itself therefore gives a parity error on the
 next hit instead of reviving a stale entry. Entries that were never written
-since reset hold random data, so this protection covers only entries that
-were filled at least once.
+since reset hold random data and random parity, so each entry also has a
+filled bit (``pwc_filled``), cleared by reset and set by its first fill. The
+check fails for an entry whose filled bit is clear, so a valid bit that turns
+on by itself in such an entry is caught the same way.
 
 The errors found in a cycle are reported in the next cycle as one RAS event
 with ``ras_count`` equal to their number. Each structure checks one entry per
@@ -149,6 +151,8 @@ one bit per entry.
      - Valid bits
    * - ``u_s1wc.pwc_parity``, ``u_s2wc.pwc_parity``, ``u_ntlb.pwc_parity``
      - Parity bits
+   * - ``u_s1wc.pwc_filled``, ``u_s2wc.pwc_filled``, ``u_ntlb.pwc_filled``
+     - Filled bits, set by the first fill of an entry after reset
    * - ``u_s1wc.pwc_used``, ``u_s2wc.pwc_used``, ``u_ntlb.pwc_used``
      - Not-recently-used bits, not covered by parity
 
@@ -169,7 +173,10 @@ reference drops a duplicate fill only in the cycles in which the store
 checks for one. A wide phase then fills past capacity to exercise
 replacement, with only the hit checks.
 
-The parity phase fills records with far-apart keys, flips one stored bit or
+Right after reset, the test writes a record whose parity bit agrees into two
+entries of each structure that were never filled, turns their valid bits on,
+and checks that a lookup of each record misses, raises the event and clears
+the entry. The parity phase fills records with far-apart keys, flips one stored bit or
 the parity bit of each, and checks that a lookup of the corrupted key misses,
 that the event arrives with the lookup page, and that the entry is cleared.
 It then invalidates records by VMID, turns their valid bits back on, and

@@ -39,6 +39,7 @@ module pst_pwc_store (
   // Entry arrays
   reg [ENTRY_W-1:0] pwc_entry[0:ENTRIES-1];
   reg [ENTRIES-1:0] pwc_valid;
+  reg [ENTRIES-1:0] pwc_filled;
   reg [ENTRIES-1:0] pwc_parity;
   reg [ENTRIES-1:0] pwc_used;
   reg [ENTRIES-1:0] pwc_touched;
@@ -105,9 +106,12 @@ module pst_pwc_store (
     end
   end
 
-  // Check parity of the selected entry
+  // Check parity of the selected entry. An entry not filled since reset has
+  // unknown parity, so it fails the check, and a valid bit that flips on there
+  // is caught as a parity error.
   wire [ENTRY_W-1:0] pwc_sel_entry_s1 = pwc_entry[pwc_sel_s1];
-  wire pwc_sel_ok_s1 = (^{pwc_valid[pwc_sel_s1], pwc_sel_entry_s1}) == pwc_parity[pwc_sel_s1];
+  wire pwc_sel_ok_s1 = pwc_filled[pwc_sel_s1] &&
+      (^{pwc_valid[pwc_sel_s1], pwc_sel_entry_s1}) == pwc_parity[pwc_sel_s1];
   wire pwc_select_s1 = pwc_lk_valid_s1 && pwc_any_s1;
   wire pwc_hit_ok_s1 = pwc_select_s1 && pwc_sel_ok_s1;
   wire pwc_perr_s1 = pwc_lk_valid_s1 && pwc_any_s1 && !pwc_sel_ok_s1;
@@ -173,12 +177,14 @@ module pst_pwc_store (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pwc_valid <= {ENTRIES{1'b0}};
+      pwc_filled <= {ENTRIES{1'b0}};
       pwc_used <= {ENTRIES{1'b0}};
       pwc_touched <= {ENTRIES{1'b0}};
       pwc_written_s1 <= {ENTRIES{1'b0}};
       pwc_cleared_s1 <= {ENTRIES{1'b0}};
     end else begin
       pwc_valid <= (pwc_valid & ~pwc_clear_vec) | pwc_fill_vec;
+      pwc_filled <= pwc_filled | pwc_fill_vec;
       pwc_used <= pwc_used_now;
       pwc_touched <= pwc_touch_vec;
       pwc_written_s1 <= pwc_fill_vec;

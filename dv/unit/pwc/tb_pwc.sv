@@ -309,7 +309,7 @@ module tb_pwc;
   task automatic take_fill(ent_t e, logic [EPOCH_W-1:0] ep, longint now, bit lookup_now);
     bit checked;
     e.filled = now;
-    checked = !lookup_now && !takes_compare(e.tab, bc_valid, bc_desc);
+    checked  = !lookup_now && !takes_compare(e.tab, bc_valid, bc_desc);
     if (!fill_accepted(e, ep, bc_valid, bc_first, bc_desc, bc_single, bc_epoch)) begin
       n_fill_drop++;
     end else if (checked && held_live(e)) begin
@@ -943,6 +943,34 @@ module tb_pwc;
     probe_slot(tab, idx);
   endtask
 
+  // Turn on the valid bit of a slot not filled since reset, over a record
+  // whose parity bit happens to agree with it
+  task automatic unfilled(table_e tab, int k);
+    ent_t e;
+    int   idx;
+    e   = wild_entry(tab, 16'h4000 + 16'(k));
+    idx = k;
+    @(negedge clk);
+    case (tab)
+      T_S1: begin
+        u_dut.u_s1wc.pwc_entry[idx]  = pack_s1(e) | (S1F_W'(1) << S1F_DATA_LSB);
+        u_dut.u_s1wc.pwc_parity[idx] = ^{1'b1, u_dut.u_s1wc.pwc_entry[idx]};
+        u_dut.u_s1wc.pwc_valid[idx]  = 1'b1;
+      end
+      T_S2: begin
+        u_dut.u_s2wc.pwc_entry[idx]  = pack_s2(e);
+        u_dut.u_s2wc.pwc_parity[idx] = ^{1'b1, u_dut.u_s2wc.pwc_entry[idx]};
+        u_dut.u_s2wc.pwc_valid[idx]  = 1'b1;
+      end
+      default: begin
+        u_dut.u_ntlb.pwc_entry[idx]  = pack_nt(e);
+        u_dut.u_ntlb.pwc_parity[idx] = ^{1'b1, u_dut.u_ntlb.pwc_entry[idx]};
+        u_dut.u_ntlb.pwc_valid[idx]  = 1'b1;
+      end
+    endcase
+    probe_slot(tab, idx);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   initial begin
@@ -958,6 +986,13 @@ module tb_pwc;
     @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+
+    // Flip on valid bits of slots not filled since reset
+    $display("tb_pwc: unfilled-slot phase");
+    count_check = 0;
+    wait_quiet(4);
+    for (int k = 0; k < 6; k++) unfilled(table_e'(k % 3), k);
+    count_check = 1;
 
     // Strict phase, every live entry must be found
     $display("tb_pwc: strict phase");
