@@ -1,0 +1,167 @@
+// Slice miss handling assertions
+
+module pst_l2_mshr_sva (
+    clk,
+    rst_n,
+    s3_valid,
+    s3_miss,
+    s3_replay,
+    s3_req,
+    wreq_valid,
+    wreq_ready,
+    wreq,
+    wrsp_valid,
+    wrsp_mshr,
+    fwd_grant,
+    fwd_dest,
+    fwd_mqid,
+    fwd_rec
+);
+
+  parameter NUM_MSHRS = 8;
+  parameter NUM_WAITERS = 16;
+  parameter NUM_REPLAYS = 4;
+
+  `include "pst_defs.vh"
+
+  localparam NUM_IDS = (1 << TLB_ID_W) * (1 << MQ_ID_W);
+  localparam ID_W = TLB_ID_W + MQ_ID_W;
+
+  input clk;
+  input rst_n;
+  input s3_valid;
+  input s3_miss;
+  input s3_replay;
+  input [SREQ_W-1:0] s3_req;
+  input wreq_valid;
+  input wreq_ready;
+  input [WREQ_W-1:0] wreq;
+  input wrsp_valid;
+  input [MSHR_ID_W-1:0] wrsp_mshr;
+  input fwd_grant;
+  input [TLB_ID_W-1:0] fwd_dest;
+  input [MQ_ID_W-1:0] fwd_mqid;
+  input [RREC_W-1:0] fwd_rec;
+
+  wire [ID_W-1:0] s3_id = {s3_req[SREQ_SRC_LSB+:TLB_ID_W], s3_req[MREQ_MQID_LSB+:MQ_ID_W]};
+  wire [ID_W-1:0] fwd_id = {fwd_dest, fwd_mqid};
+  wire s3_new_miss = s3_valid && s3_miss && !s3_replay;
+  wire s3_replay_hit = s3_valid && !s3_miss && s3_replay;
+
+  // Requests that entered the MSHRs and are not yet answered
+  logic [NUM_IDS-1:0] open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= '0;
+    end else begin
+      if (fwd_grant) open_q[fwd_id] <= 1'b0;
+      if (s3_replay_hit) open_q[s3_id] <= 1'b0;
+      if (s3_new_miss) open_q[s3_id] <= 1'b1;
+    end
+  end
+
+  // Places that hold each open request
+  logic [NUM_IDS-1:0] held;
+  logic two_open;
+  logic [NUM_WAITERS-1:0] waiter_orphan;
+  logic fault_mismatch;
+
+  always_comb begin
+    held = '0;
+    for (int w = 0; w < NUM_WAITERS; w++) begin
+      if (pst_l2_mshr.wt_valid_q[w])
+        held[{pst_l2_mshr.wt_dest_q[w], pst_l2_mshr.wt_mqid_q[w]}] = 1'b1;
+    end
+    for (int r = 0; r < NUM_REPLAYS; r++) begin : b_park
+      logic [SREQ_W-1:0] parked;
+      parked = pst_l2_mshr.rp_req_q[(pst_l2_mshr.rp_head_q+r)%NUM_REPLAYS];
+      if (r < pst_l2_mshr.rp_count_q)
+        held[{parked[SREQ_SRC_LSB+:TLB_ID_W], parked[MREQ_MQID_LSB+:MQ_ID_W]}] = 1'b1;
+    end
+
+    two_open = 1'b0;
+    for (int a = 0; a < NUM_MSHRS; a++) begin
+      for (int b = a + 1; b < NUM_MSHRS; b++) begin
+        if (pst_l2_mshr.ms_valid_q[a] && pst_l2_mshr.ms_open_q[a] && pst_l2_mshr.ms_valid_q[b] &&
+            pst_l2_mshr.ms_open_q[b] && pst_l2_mshr.ms_ctx_q[a] == pst_l2_mshr.ms_ctx_q[b] &&
+            pst_l2_mshr.ms_vpn_q[a] == pst_l2_mshr.ms_vpn_q[b])
+          two_open = 1'b1;
+      end
+    end
+
+    for (int w = 0; w < NUM_WAITERS; w++) begin
+      waiter_orphan[w] = pst_l2_mshr.wt_valid_q[w] &&
+          !pst_l2_mshr.ms_valid_q[pst_l2_mshr.wt_mshr_q[w]];
+    end
+
+    fault_mismatch = fwd_grant && fwd_rec[RREC_STATUS_LSB+:STATUS_W] != STATUS_OK &&
+        (pst_l2_mshr.wt_acc_q[pst_l2_mshr.fwd_idx_q] !=
+         pst_l2_mshr.ms_acc_q[pst_l2_mshr.wt_mshr_q[pst_l2_mshr.fwd_idx_q]] ||
+         pst_l2_mshr.wt_user_q[pst_l2_mshr.fwd_idx_q] !=
+         pst_l2_mshr.ms_user_q[pst_l2_mshr.wt_mshr_q[pst_l2_mshr.fwd_idx_q]]);
+  end
+
+  // Walk requests waiting for their result, by MSHR
+  logic [NUM_MSHRS-1:0] walk_q;
+  wire  [MSHR_ID_W-1:0] walk_id = wreq[MREQ_MQID_LSB+:MSHR_ID_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_q <= '0;
+    end else begin
+      if (wrsp_valid && wrsp_mshr < NUM_MSHRS) walk_q[wrsp_mshr] <= 1'b0;
+      if (wreq_valid && wreq_ready) walk_q[walk_id] <= 1'b1;
+    end
+  end
+
+  // Answer each request once, and only while it is open
+  a_new_id_free :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_new_miss |-> !open_q[s3_id]);
+  a_fwd_open :
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_grant |-> open_q[fwd_id]);
+  a_replay_open :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid && s3_replay |-> open_q[s3_id]);
+
+  // Keep every open request in a waiter or the park queue
+  a_open_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (open_q & ~held) == '0);
+
+  // One open MSHR per key, and no waiter of a free MSHR
+  a_one_open_per_key :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_open);
+  a_waiter_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) waiter_orphan == '0);
+
+  // A fault or an error only for a waiter of the walk's access and privilege
+  a_fault_to_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) !fault_mismatch);
+
+  // One walk at a time per MSHR
+  a_walk_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wreq_valid && wreq_ready |-> walk_id < NUM_MSHRS && !walk_q[walk_id]);
+
+endmodule
+
+bind pst_l2_mshr pst_l2_mshr_sva #(
+    .NUM_MSHRS  (NUM_MSHRS),
+    .NUM_WAITERS(NUM_WAITERS),
+    .NUM_REPLAYS(NUM_REPLAYS)
+) u_mshr_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s3_valid(s3_valid),
+    .s3_miss(s3_miss),
+    .s3_replay(s3_replay),
+    .s3_req(s3_req),
+    .wreq_valid(wreq_valid),
+    .wreq_ready(wreq_ready),
+    .wreq(wreq),
+    .wrsp_valid(wrsp_valid),
+    .wrsp_mshr(wrsp_mshr),
+    .fwd_grant(fwd_grant),
+    .fwd_dest(fwd_dest),
+    .fwd_mqid(fwd_mqid),
+    .fwd_rec(fwd_rec)
+);

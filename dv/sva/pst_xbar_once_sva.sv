@@ -1,0 +1,238 @@
+// Crossbar delivery and order assertions
+
+module pst_xbar_once_sva (
+    clk,
+    rst_n,
+    l1_mreq_valid,
+    l1_mreq_ready,
+    l1_mreq,
+    sreq_valid,
+    sreq,
+    ret_pre_valid,
+    ret_pre_dest,
+    ret_pre_mqid,
+    ret_valid,
+    ret_rec,
+    notice_valid,
+    notice_mqid,
+    fill_valid,
+    fill_mqid,
+    fill_rec
+);
+
+  parameter NUM_CORES = 8;
+  parameter NUM_SLICES = 4;
+
+  `include "pst_defs.vh"
+
+  localparam NUM_TLBS = 2 * NUM_CORES;
+  localparam HASH_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
+  localparam SLOTS = XBAR_RET_CREDITS;
+  localparam RET_BOUND = XBAR_RET_CREDITS * NUM_SLICES;
+
+  input clk;
+  input rst_n;
+  input [NUM_TLBS-1:0] l1_mreq_valid;
+  input [NUM_TLBS-1:0] l1_mreq_ready;
+  input [NUM_TLBS*MREQ_W-1:0] l1_mreq;
+  input [NUM_SLICES-1:0] sreq_valid;
+  input [NUM_SLICES*SREQ_W-1:0] sreq;
+  input [NUM_SLICES-1:0] ret_pre_valid;
+  input [NUM_SLICES*TLB_ID_W-1:0] ret_pre_dest;
+  input [NUM_SLICES*MQ_ID_W-1:0] ret_pre_mqid;
+  input [NUM_SLICES-1:0] ret_valid;
+  input [NUM_SLICES*RREC_W-1:0] ret_rec;
+  input [NUM_TLBS-1:0] notice_valid;
+  input [NUM_TLBS*MQ_ID_W-1:0] notice_mqid;
+  input [NUM_TLBS-1:0] fill_valid;
+  input [NUM_TLBS*MQ_ID_W-1:0] fill_mqid;
+  input [NUM_TLBS*RREC_W-1:0] fill_rec;
+
+  function automatic [HASH_W-1:0] slice_of(input [PN_W-1:0] vpn);
+    slice_of = '0;
+    if (NUM_SLICES > 1) for (int i = 0; i < PN_W; i++) slice_of[i%HASH_W] ^= vpn[i];
+  endfunction
+
+  // Requests taken for each slice in this cycle
+  logic [NUM_SLICES-1:0] taken;
+  logic [NUM_SLICES-1:0] taken_twice;
+  logic [SREQ_W-1:0] taken_req[NUM_SLICES];
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      taken[s] = 1'b0;
+      taken_twice[s] = 1'b0;
+      taken_req[s] = '0;
+      for (int t = 0; t < NUM_TLBS; t++) begin
+        if (l1_mreq_valid[t] && l1_mreq_ready[t] && slice_of(
+                l1_mreq[t*MREQ_W+MREQ_VPN_LSB+:PN_W]
+            ) == s) begin
+          taken_twice[s] = taken_twice[s] || taken[s];
+          taken[s] = 1'b1;
+          taken_req[s] = {t[TLB_ID_W-1:0], l1_mreq[t*MREQ_W+:MREQ_W]};
+        end
+      end
+    end
+  end
+
+  logic [NUM_SLICES-1:0] taken_q;
+  logic [SREQ_W-1:0] taken_req_q[NUM_SLICES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) taken_q <= '0;
+    else taken_q <= taken;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_SLICES; s++) taken_req_q[s] <= taken_req[s];
+  end
+
+  // Returns waiting in each slice's slots, oldest first
+  logic [TLB_ID_W-1:0] q_dest[NUM_SLICES][SLOTS+1];
+  logic [MQ_ID_W-1:0] q_mqid[NUM_SLICES][SLOTS+1];
+  logic [31:0] q_age[NUM_SLICES][SLOTS+1];
+  int q_count[NUM_SLICES];
+  logic [NUM_SLICES-1:0] rec_due_q;
+  int rec_pos_q[NUM_SLICES];
+  logic q_ok[NUM_SLICES][SLOTS+1];
+  logic [RREC_W-1:0] q_rec[NUM_SLICES][SLOTS+1];
+
+  // Fill due at each TLB in the next cycle
+  logic [NUM_TLBS-1:0] due_q;
+  logic [NUM_TLBS-1:0] due_ok_q;
+  logic [RREC_W-1:0] due_rec_q[NUM_TLBS];
+  logic [MQ_ID_W-1:0] due_mqid_q[NUM_TLBS];
+  logic [NUM_TLBS-1:0] unmatched_q;
+  logic [NUM_SLICES-1:0] late_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        q_count[s]   <= 0;
+        rec_pos_q[s] <= 0;
+      end
+      rec_due_q <= '0;
+      due_q <= '0;
+      unmatched_q <= '0;
+      late_q <= '0;
+    end else begin : b_track
+      logic [NUM_SLICES-1:0] popped;
+      int count[NUM_SLICES];
+      popped = '0;
+      unmatched_q <= '0;
+      late_q <= '0;
+      due_q <= '0;
+      for (int s = 0; s < NUM_SLICES; s++) count[s] = q_count[s];
+
+      // Match every notice with the head of one slice
+      for (int t = 0; t < NUM_TLBS; t++) begin
+        if (notice_valid[t]) begin : b_notice
+          bit found;
+          found = 1'b0;
+          for (int s = 0; s < NUM_SLICES; s++) begin
+            if (!found && !popped[s] && count[s] > 0 && q_dest[s][0] == t &&
+                q_mqid[s][0] == notice_mqid[t*MQ_ID_W+:MQ_ID_W]) begin
+              found = 1'b1;
+              popped[s] = 1'b1;
+              due_q[t] <= 1'b1;
+              due_mqid_q[t] <= q_mqid[s][0];
+              due_ok_q[t] <= (rec_due_q[s] && rec_pos_q[s] == 0) ? ret_valid[s] : q_ok[s][0];
+              due_rec_q[t] <= (rec_due_q[s] && rec_pos_q[s] == 0) ? ret_rec[s*RREC_W+:RREC_W] :
+                  q_rec[s][0];
+            end
+          end
+          if (!found) unmatched_q[t] <= 1'b1;
+        end
+      end
+
+      // Pop, age and push, and keep the record of the previous announcement
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        int base;
+        base = popped[s] ? 1 : 0;
+        for (int k = 0; k < SLOTS; k++) begin
+          if (k + base < SLOTS + 1) begin
+            q_dest[s][k] <= q_dest[s][k+base];
+            q_mqid[s][k] <= q_mqid[s][k+base];
+            q_age[s][k]  <= q_age[s][k+base] + 1;
+            if (!(rec_due_q[s] && rec_pos_q[s] == k + base)) begin
+              q_ok[s][k]  <= q_ok[s][k+base];
+              q_rec[s][k] <= q_rec[s][k+base];
+            end else begin
+              q_ok[s][k]  <= ret_valid[s];
+              q_rec[s][k] <= ret_rec[s*RREC_W+:RREC_W];
+            end
+          end
+        end
+        count[s] = count[s] - base;
+        for (int k = 0; k < count[s]; k++) begin
+          if (q_age[s][k+base] + 1 >= RET_BOUND) late_q[s] <= 1'b1;
+        end
+        rec_due_q[s] <= ret_pre_valid[s];
+        rec_pos_q[s] <= count[s];
+        if (ret_pre_valid[s] && count[s] < SLOTS + 1) begin
+          q_dest[s][count[s]] <= ret_pre_dest[s*TLB_ID_W+:TLB_ID_W];
+          q_mqid[s][count[s]] <= ret_pre_mqid[s*MQ_ID_W+:MQ_ID_W];
+          q_age[s][count[s]]  <= 0;
+          count[s] = count[s] + 1;
+        end
+        q_count[s] <= count[s];
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_SLICES; g = g + 1) begin : g_slice
+      // Every taken request reaches its slice once, in the next cycle
+      a_one_per_slice :
+      assert property (@(posedge clk) disable iff (!rst_n) !taken_twice[g]);
+      a_delivered :
+      assert property (@(posedge clk) disable iff (!rst_n) sreq_valid[g] == taken_q[g]);
+      a_payload :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sreq_valid[g] |-> sreq[g*SREQ_W+:SREQ_W] == taken_req_q[g]);
+
+      // Returns of a slice leave in order, each within its bound
+      a_ret_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) !late_q[g]);
+    end
+
+    for (g = 0; g < NUM_TLBS; g = g + 1) begin : g_tlb
+      // Every notice is the oldest waiting return of one slice
+      a_notice_head :
+      assert property (@(posedge clk) disable iff (!rst_n) !unmatched_q[g]);
+
+      // The fill carries that return's record, or is absent if cancelled
+      a_fill_ok :
+      assert property (@(posedge clk) disable iff (!rst_n) due_q[g] |-> fill_valid[g] == due_ok_q[g]);
+      a_fill_rec :
+      assert property (@(posedge clk) disable iff (!rst_n) due_q[g] && due_ok_q[g] |->
+          fill_mqid[g*MQ_ID_W+:MQ_ID_W] == due_mqid_q[g] &&
+          fill_rec[g*RREC_W+:RREC_W] == due_rec_q[g]);
+    end
+  endgenerate
+
+endmodule
+
+bind pst_xbar pst_xbar_once_sva #(
+    .NUM_CORES (NUM_CORES),
+    .NUM_SLICES(NUM_SLICES)
+) u_xbar_once_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .l1_mreq_valid(l1_mreq_valid),
+    .l1_mreq_ready(l1_mreq_ready),
+    .l1_mreq(l1_mreq),
+    .sreq_valid(sreq_valid),
+    .sreq(sreq),
+    .ret_pre_valid(ret_pre_valid),
+    .ret_pre_dest(ret_pre_dest),
+    .ret_pre_mqid(ret_pre_mqid),
+    .ret_valid(ret_valid),
+    .ret_rec(ret_rec),
+    .notice_valid(notice_valid),
+    .notice_mqid(notice_mqid),
+    .fill_valid(fill_valid),
+    .fill_mqid(fill_mqid),
+    .fill_rec(fill_rec)
+);
