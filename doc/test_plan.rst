@@ -156,7 +156,7 @@ A feature whose row names no cover point is checked by its tests alone.
    * - Parity errors caught and recovered, error log, counters, interrupt
      - ``l1tlb_*_faults``, ``l1tlb_*_multihit``, ``l2slice_parity``,
        ``pwc_*``, ``ras_s1``, ``ras_s2``, ``ras_2c_s3``, ``top_ras_flip``,
-       ``top2_spec_errlog``, ``top2_spec_irq_timing``
+       ``top2_spec_errlog``, ``top2_spec_irq_timing``, ``top2_spec_ras_sdn``
      - ``c_err_irq``
    * - Reset in mid-traffic and an access in the first cycle after it
      - ``top_reset``, ``top2_reset``, ``l2slice_reset``, ``sdn_reset``,
@@ -654,7 +654,9 @@ Interface rules
 The ``top2_spec_*`` tests each check a group of rules of the interface
 specification against its exact figure, for rules that the other top-level
 tests reach only in passing or not at all. They run on the two-core build, and
-the reference model checks every response as well.
+``top_spec_reset``, ``top_spec_errlog``, ``top_spec_ras_sdn`` and
+``top_spec_inv_wrap`` run the same tests on the full build. The reference
+model checks every response as well.
 
 .. list-table::
    :header-rows: 1
@@ -712,7 +714,11 @@ the reference model checks every response as well.
        page of the walk's VA, that writes answered with PSLVERR leave
        ``MODE``, ``GROOT_LO`` and ``PCID`` unchanged, and that a write of 0
        or of a reserved bit to ``COMMIT`` leaves the active context, which a
-       write of 1 then replaces.
+       write of 1 then replaces. A read with ``PPROT`` 111 and ``PSTRB`` 0
+       and a write with ``PPROT`` 111 must complete without error. Finally
+       every core sends a reserved command in the same cycle, and
+       ``COUNT7`` must count each once while the log holds one of them, with
+       its own core and address, and the overflow bit set.
    * - ``top2_spec_inv_wrap``
      - In each of twelve rounds one page is remapped, seven INVLPGs of
        another VMID complete, so the epoch wraps, and then the INVLPG of the
@@ -738,6 +744,19 @@ the reference model checks every response as well.
        ``dv/known_failures.txt``, because ``err_irq`` falls at the third edge
        after an ``IRQ_STATUS`` write that clears the last enabled class. It
        moves at the second edge after every ``IRQ_ENABLE`` write.
+   * - ``top2_spec_ras_sdn``
+     - One page at a time is loaded into every ITLB, DTLB, the L2 and the
+       nested TLB, and one bit is flipped in each of its entries. In the
+       first round no invalidation follows, every lookup port reads the page
+       12 times, and ``COUNT0``, ``COUNT1`` and ``COUNT2`` must each rise by
+       exactly the number of corrupt entries. In the six later rounds the page
+       is remapped and an INVLPG, a PCID flush or a stage-2 by-IPA
+       invalidation is sent, with the lookups starting 0 to 10 cycles later,
+       so that the invalidation clears some corrupt entries before a lookup
+       finds them. Each counter may then rise by at most the number of
+       corrupt entries, and after ``inv_done`` every port must return the new
+       PA. The reference model checks that no translation is built from a
+       corrupt entry.
    * - ``top2_spec_backpressure``
      - A fetch with ``lk_req_write`` set must translate a read-only
        executable page and fault with ``PERM_EXEC`` on a writable NX page.

@@ -731,6 +731,42 @@ static task automatic test_spec_errlog();
   s = issue(1, va + 48'h208, 0, 0);
   wait_seq(s);
   spec_expect_pa(s, va + 48'h208, pa1, SIZE_4K, "after COMMIT 1");
+
+  $display("spec_errlog: PPROT bits 1 and 2 and the strobes of a read are ignored");
+  begin
+    bit [31:0] rd;
+    bit err;
+    apb(0, REG_ID, 0, rd, err, 4'h0, 3'b111);
+    if (err || rd != 32'h5053_5401)
+      fail($sformatf("read of ID with PPROT 111 and PSTRB 0: data %h PSLVERR %0d", rd, err));
+  end
+  apb_expect(1, REG_SCRUB_INTERVAL, 32'h0000_0200, 0, 4'hF, 3'b111);
+  spec_expect_reg(REG_SCRUB_INTERVAL, 32'h0000_0200, "SCRUB_INTERVAL written with PPROT 111");
+
+  $display("spec_errlog: a reserved command from every core in one cycle");
+  reg_write(REG_ERRLOG_CLEAR, 1);
+  reg_write(12'(ras_count_addr(RAS_INV_TYPE)), 0);
+  begin
+    bit [47:0] cmd[NUM_CORES];
+    int seqs[$];
+    bit [31:0] info;
+    bit [47:0] logged;
+    @(negedge clk);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      cmd[c] = region(12'h800 + c) + 48'h0000_0000_1000 + 48'(16 * c);
+      seqs.push_back(invalidate_nb(c, 4'(8 + c % 8), cmd[c], 12'(c), 16'(c)));
+    end
+    foreach (seqs[i]) wait_inv(seqs[i]);
+    repeat (10) @(posedge clk);
+    spec_expect_count(RAS_INV_TYPE, NUM_CORES, "a reserved command from every core");
+    spec_read_log(info, logged);
+    if (!info[0] || info[6:4] != RAS_INV_TYPE || info[10:8] != RAS_SRC_SDN ||
+        info[1] != (NUM_CORES > 1) || info[14:12] >= NUM_CORES)
+      fail($sformatf("ERRLOG_INFO %h after a reserved command from every core", info));
+    else if (logged != cmd[info[14:12]])
+      fail($sformatf("logged address %h, the command of core %0d had %h", logged, info[14:12],
+                     cmd[info[14:12]]));
+  end
 endtask
 
 // err_irq one cycle behind every write of IRQ_STATUS and IRQ_ENABLE
@@ -900,6 +936,11 @@ static task automatic test_spec_timeout_restart();
     );
   expect_rsp(s, STATUS_OK, CAUSE_NONE,
              "walk restarted by an INVLPG and finishing within the limit of its restart");
+
+  // The case shows the restart only if the walk outlived the limit counted from its start
+  if (seq_latency.exists(s) && seq_latency[s] <= limit)
+    fail($sformatf("the restarted walk took only %0d cycles, so it cannot show the count restart",
+                   seq_latency[s]));
   mem.stall.delete();
   reg_write(REG_WALK_TIMEOUT, RESET_WALK_TIMEOUT);
   u_mem.fixed_latency = 0;
@@ -961,6 +1002,113 @@ static task automatic test_spec_backpressure();
   for (int k = 0; k < 24; k++) expect_ok(1, hot[k] + 48'h100, 0, 0, "after back-pressure");
 endtask
 
+// Flip the L1, 4 KiB L2 and nested TLB entries of one page and IPA
+static task automatic spec_flip_page(bit [47:0] va, bit [47:0] ipa, bit [15:0] vmid,
+                                     output int l1, output int l2, output int ntlb);
+  flip_entry(FLIP_L1, va[47:12], vmid, l1);
+  flip_entry(FLIP_L2, va[47:12], vmid, l2);
+  flip_entry(FLIP_PWC, ipa[47:12], vmid, ntlb);
+endtask
+
+// Parity errors found by a walk, and in entries that an invalidation is clearing
+static task automatic test_spec_ras_sdn();
+  ctx_t n = make_nested(70, 4);
+  bit [47:0] va, ipa, old_ipa, pa;
+  int flipped[3];
+  int count_before[3];
+  int count_after[3];
+  int kinds[3] = '{INV_GUEST_VA, INV_GUEST_PCID, INV_S2_IPA};
+  int s[$];
+  int inv;
+  build.table_a  = 1;
+  build.table_af = 1;
+  for (int c = 0; c < NUM_CORES; c++) set_ctx(c, n);
+  clear_ras();
+  reg_write(REG_CTRL, 0);
+  mem.log_edits = 1;
+
+  for (int round = 0; round < 7; round++) begin
+    bit clearing = round > 0;
+    int kind = kinds[(round + 2) % 3];
+    va  = region(1 + round) + 48'h0000_0000_5000;
+    ipa = new_ipa_chunk() + 48'h5000;
+    map_va(n, va, ipa, new_pa_chunk(), SIZE_4K, SIZE_4K, build.gattr(
+           1, 1, 0, 0, 0, 0, 1, 1), build.hattr(1, 1, 1, 1, 0, MT_WB, 1));
+
+    // Fill every ITLB, DTLB, the L2 and the nested TLB with the page
+    s.delete();
+    for (int p = 0; p < NUM_PORTS; p++) s.push_back(issue(p, va, 0, 0));
+    foreach (s[i]) wait_seq(s[i]);
+    wait_idle();
+
+    // Remap the page, by its guest leaf or by its stage-2 leaf
+    pa = new_pa_chunk();
+    old_ipa = ipa;
+    if (clearing) begin
+      if (kind == INV_S2_IPA) map_s2(n, ipa, pa, SIZE_4K, build.hattr(1, 1, 1, 1, 0, MT_WB, 1));
+      else begin
+        ipa = new_ipa_chunk() + 48'h5000;
+        map_va(n, va, ipa, pa, SIZE_4K, SIZE_4K, build.gattr(1, 1, 0, 0, 0, 0, 1, 1), build.hattr(
+               1, 1, 1, 1, 0, MT_WB, 1));
+      end
+    end
+    for (int k = 0; k < 3; k++) begin
+      bit [31:0] v;
+      reg_read(12'(ras_count_addr(k)), v);
+      count_before[k] = v;
+    end
+    spec_flip_page(va, old_ipa, n.vmid, flipped[0], flipped[1], flipped[2]);
+    $display("spec_ras_sdn: round %0d, %s, %0d L1, %0d L2 and %0d nested TLB entries flipped",
+             round, clearing ? $sformatf("invalidation type %0d", kind) : "no invalidation",
+             flipped[0], flipped[1], flipped[2]);
+    if (flipped[0] != 2 * NUM_CORES)
+      fail($sformatf("%0d L1 copies flipped, expected %0d", flipped[0], 2 * NUM_CORES));
+    if (!clearing && (flipped[1] == 0 || flipped[2] == 0))
+      fail("no L2 or nested TLB entry of the page was found to flip");
+
+    // Lookups from a later cycle in each round, spread over the invalidation
+    s.delete();
+    @(negedge clk);
+    if (clearing) begin
+      inv = invalidate_nb(round % NUM_CORES, 4'(kind), kind == INV_S2_IPA ? ipa : va, n.pcid,
+                          n.vmid);
+      repeat (2 * (round - 1)) @(negedge clk);
+    end
+    for (int p = 0; p < NUM_PORTS; p++)
+      for (int k = 0; k < 12; k++) s.push_back(issue(p, va + 48'(8 * k), 0, 0, 1));
+    if (clearing) wait_inv(inv);
+    foreach (s[i]) wait_seq(s[i]);
+    wait_idle();
+    for (int k = 0; k < 3; k++) begin
+      bit [31:0] v;
+      reg_read(12'(ras_count_addr(k)), v);
+      count_after[k] = v;
+    end
+    $display("spec_ras_sdn: round %0d, COUNT0 to COUNT2 rose by %0d, %0d and %0d", round,
+             count_after[0] - count_before[0], count_after[1] - count_before[1],
+             count_after[2] - count_before[2]);
+    for (int k = 0; k < 3; k++) begin
+      int added = count_after[k] - count_before[k];
+      if (!clearing && added != flipped[k])
+        fail($sformatf("round %0d: COUNT%0d rose by %0d with %0d corrupt entries found",
+                       round, k, added, flipped[k]));
+      if (clearing && (added < 0 || added > flipped[k]))
+        fail($sformatf("round %0d: COUNT%0d rose by %0d with %0d corrupt entries", round, k, added,
+                       flipped[k]));
+    end
+
+    // Every port returns the current translation
+    if (clearing) begin
+      s.delete();
+      for (int p = 0; p < NUM_PORTS; p++) s.push_back(issue(p, va + 48'h100, 0, 0));
+      foreach (s[i]) wait_seq(s[i]);
+      foreach (s[i])
+        spec_expect_pa(s[i], va + 48'h100, pa, SIZE_4K,
+                       $sformatf("round %0d, port %0d after the invalidation", round, i));
+    end
+  end
+endtask
+
 // Dispatch of the tests in this file
 static task automatic run_spec_test(string name, output bit found);
   found = 1;
@@ -973,6 +1121,7 @@ static task automatic run_spec_test(string name, output bit found);
     "spec_timeout_restart": test_spec_timeout_restart();
     "spec_irq_timing": test_spec_irq_timing();
     "spec_backpressure": test_spec_backpressure();
+    "spec_ras_sdn": test_spec_ras_sdn();
     default: found = 0;
   endcase
 endtask
