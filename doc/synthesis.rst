@@ -620,12 +620,25 @@ routing along the edges of the small units.
      - 601.9
      - 2.9
      - passes: every net routed, no DRC or antenna violation
+   * - ``ras``
+     - ``NUM_CORES=2``, ``NUM_SLICES=2``
+     - 7,781
+     - 886.3
+     - 468.6
+     - 29.9
+     - 1,057.0
+     - 0.4
+     - passes: every net routed, no DRC or antenna violation
 
 ``sdn`` took 21 minutes, ``axi`` 29 minutes, ``csr`` 42 minutes and ``xbar``
 97 minutes (70 of them in detailed routing, 4.8 GB peak) on a shared
 machine. The worst setup path of ``xbar`` runs from the miss-request input
 ``l1_mreq`` to the output ``l1_mreq_ready`` through both port budgets, and its
-worst hold path at BC is ``xbar_won_q[1]`` to ``xbar_slot_held_q[5]``. The worst setup path of ``csr`` is the APB decode from
+worst hold path at BC is ``xbar_won_q[1]`` to ``xbar_slot_held_q[5]``.
+``ras`` took 25 minutes. Its worst setup path runs from the event input
+``slice_event`` to ``ras_inc_s1``, and its worst hold path at BC, with
+0.4 ps, from the input ``csr_count_clear`` to a counter flop, so routing took
+4.6 ps of the 5 ps hold margin there. The worst setup path of ``csr`` is the APB decode from
 ``apb_paddr`` to ``apb_pslverr``, which runs from input to output through
 both port budgets. Their
 worst hold paths at BC are ``sdn_slot_valid_q[1]`` (2.4 ps) and
@@ -648,9 +661,6 @@ The other units have no finished layout:
        routing (2,401 violations after the first iteration). Its worst path,
        ``walk_stale[7]`` to ``xwr_data[63]``, runs from input to output and
        uses both port budgets.
-   * - ``ras``
-     - killed for lack of memory in detailed routing on the earlier RTL, not
-       run again.
    * - ``itlb``, ``l1tlb``, ``pwc``, ``walk``, ``l2slice``
      - not run.
 
