@@ -570,6 +570,50 @@ Formal proofs
        waits, on ``pst_walk`` with two walk contexts and one slice
      - ``formal/walk``, ``pst_walk_once_sva`` in the walker tests
      - 23 cycles (bounded)
+   * - Every request the crossbar takes reaches the slice its hash selects
+       once, in the next cycle, with its whole payload, and at most one per
+       slice per cycle, on ``pst_xbar`` with two cores and two slices
+     - ``formal/xbar`` (task deliver), ``pst_xbar_once_sva``
+     - unbounded (k-induction, depth 4)
+   * - A slice input queue never holds more than ``SLICE_INQ_DEPTH``
+       requests, and every other TLB passes a waiting request at most once
+     - ``formal/xbar`` (task credit)
+     - unbounded (abc pdr)
+   * - A waiting request is taken within 13 cycles, assuming the slice frees
+       an input-queue entry at least once every 3 cycles while it holds one
+     - ``formal/xbar`` (task fair)
+     - unbounded (abc pdr)
+   * - Each return notice comes from a waiting return, a slice's returns
+       arrive in the order announced, a cancelled return gives no fill, a
+       notice follows within 8 cycles and no credit is returned twice
+     - ``formal/xbar`` (task order), ``pst_xbar_once_sva``
+     - unbounded (abc pdr)
+   * - Each fill carries the record the slice gave for that TLB and ID
+     - ``formal/xbar`` (task record)
+     - unbounded (abc pdr)
+   * - One open MSHR per key, no waiter on a free MSHR and one walk at a time
+       per MSHR, on ``pst_l2_mshr`` with two MSHRs, two waiters and two park
+       slots
+     - ``formal/mshr`` (task own), ``pst_l2_mshr_sva``
+     - unbounded (abc pdr)
+   * - Every request is answered once and held in exactly one place until
+       then, and a parked request is kept whole
+     - ``formal/mshr`` (task once), ``pst_l2_mshr_sva``
+     - 30 cycles (bounded)
+   * - A waiter gets only its own page's result, and a fault reaches only the
+       waiters of the walk's access type and privilege
+     - ``formal/mshr`` (task page)
+     - 24 cycles (bounded)
+
+The crossbar and MSHR proofs vary only a few bits of each key, ID and record
+(for example VPN bit 0 for the crossbar's slice choice, and one bit each of
+the VMID, the VPN, the source and the ID for the MSHRs), because the units move
+the other bits without deciding on them. The MSHR answer properties are
+bounded because neither abc pdr nor k-induction closed within five minutes,
+and the progress of an MSHR within the Answer time bound is not proved. The
+8-cycle return bound and the 13-cycle request bound are derived from the
+slice guide's rules, because the specification gives only the round-robin
+order.
 
 Answer time, stalled memory and error counts
 --------------------------------------------
@@ -738,12 +782,10 @@ model checks every response as well.
        invalidation restarted the count.
    * - ``top2_spec_irq_timing``
      - With an APB error and a reserved command pending, each write of
-       ``IRQ_ENABLE`` or ``IRQ_STATUS`` that changes the interrupt must move
-       ``err_irq`` at the second clock edge after the access phase of the
-       write, one cycle after the register. The test fails and is listed in
-       ``dv/known_failures.txt``, because ``err_irq`` falls at the third edge
-       after an ``IRQ_STATUS`` write that clears the last enabled class. It
-       moves at the second edge after every ``IRQ_ENABLE`` write.
+       ``IRQ_ENABLE`` that changes the interrupt must move ``err_irq``
+       exactly at the second clock edge after the access phase of the write,
+       and an ``IRQ_STATUS`` write that clears the last enabled class exactly
+       at the third edge, as the ``err_irq`` port description states.
    * - ``top2_spec_ras_sdn``
      - One page at a time is loaded into every ITLB, DTLB, the L2 and the
        nested TLB, and one bit is flipped in each of its entries. In the

@@ -135,6 +135,10 @@ module pst_xbar (
   reg [TLB_W-1:0] xbar_req_win[0:NUM_SLICES-1];
   reg [NUM_TLBS-1:0] xbar_mreq_ready_c;
 
+  // Grant nothing in reset, because the credits reset to a full queue and
+  // would otherwise raise a ready there
+  reg xbar_live_q;
+
   reg [NUM_TLBS-1:0] req_vec;
   reg found_hi;
   reg found_lo;
@@ -169,7 +173,7 @@ module pst_xbar (
           end
         end
       end
-      xbar_req_any[s]   = found_lo && (xbar_inq_credit_q[s] != {INQ_CNT_W{1'b0}});
+      xbar_req_any[s]   = found_lo && xbar_live_q && (xbar_inq_credit_q[s] != {INQ_CNT_W{1'b0}});
       xbar_req_win[s]   = found_hi ? pick_hi : pick_lo;
       xbar_req_grant[s] = {NUM_TLBS{1'b0}};
       if (xbar_req_any[s]) xbar_req_grant[s][xbar_req_win[s]] = 1'b1;
@@ -182,12 +186,14 @@ module pst_xbar (
     integer s;
 
     if (!rst_n) begin
+      xbar_live_q <= 1'b0;
       xbar_sreq_valid_q <= {NUM_SLICES{1'b0}};
       for (s = 0; s < NUM_SLICES; s = s + 1) begin
         xbar_inq_credit_q[s] <= SLICE_INQ_DEPTH[INQ_CNT_W-1:0];
         xbar_req_ptr_q[s] <= {TLB_W{1'b0}};
       end
     end else begin
+      xbar_live_q <= 1'b1;
       xbar_sreq_valid_q <= xbar_req_any;
       for (s = 0; s < NUM_SLICES; s = s + 1) begin
         xbar_inq_credit_q[s] <= xbar_inq_credit_q[s]
