@@ -1388,6 +1388,60 @@ task automatic t_timeout_off();
   csr_walk_timeout = 20'd65536;
 endtask
 
+// Guest table attributes that carry down the walk, and guest tables in stage-2 blocks
+task automatic t_table_attrs();
+  bit [35:0] va;
+  ctx_t c;
+
+  $display("table_attrs: U clear and NX set in every guest table descriptor");
+  for (int m = 1; m <= 2; m++) begin
+    c = (m == 1) ? nctx : octx;
+    if (m == 1) use_nested();
+    else use_s2off();
+    g_tbl_flags = 64'h23;
+    c.s1root = alloc_gtable();
+    va = new_fault_va(0);
+    if (m == 1) void'(map_nested_at(c, va, 0, 0, GL_ALL, HL_S2));
+    else gmap(c.s1root, va, new_pa(0), 0, GL_ALL);
+    single(c, va, 1, 1, 6);
+    single(c, va, 0, 0);
+    g_tbl_flags = 64'h27 | (64'h1 << 63);
+    c.s1root = alloc_gtable();
+    va = new_fault_va(1);
+    if (m == 1) void'(map_nested_at(c, va, 1, 1, GL_ALL, HL_S2));
+    else gmap(c.s1root, va, new_pa(1), 1, GL_ALL);
+    single(c, within_page(va, 1), 0, 0, 5);
+    single(c, within_page(va, 1), 2, 1);
+    g_tbl_flags = 64'h27;
+  end
+
+  $display("table_attrs: every guest table page inside one stage-2 block");
+  use_nested();
+  for (int ss = 1; ss <= 2; ss++) begin
+    bit [35:0] block = new_ipa(ss) & ~size_mask(ss);
+    bit [35:0] ipa = new_ipa(0);
+    hmap(nctx.s2root, block, new_pa(ss), ss, HL_S2);
+    hmap(nctx.s2root, ipa, new_pa(0), 0, HL_S2);
+    c = nctx;
+    c.s1root = block;
+    va = new_fault_va(0);
+    for (int l = 0; l < 3; l++)
+    gwr(block + 36'(l), idx(va, l), {16'd0, block + 36'(l + 1), 12'd0} | g_tbl_flags);
+    gwr(block + 36'd3, idx(va, 3), {16'd0, ipa, 12'd0} | GL_ALL);
+    for (int k = 0; k < 3; k++) single(c, va, k, 0);
+    if (ref_walk(1, c.s1root, c.s2root, va, 1, 0).status != 0) fail("stage-2 block setup");
+
+    // Walk a neighbour that starts from the S1WC entry of the blocked path
+    begin
+      bit [35:0] va2 = va ^ 36'h1;
+      bit [35:0] ipa2 = new_ipa(0);
+      hmap(nctx.s2root, ipa2, new_pa(0), 0, HL_S2);
+      gwr(block + 36'd3, idx(va2, 3), {16'd0, ipa2, 12'd0} | GL_ALL);
+      single(c, va2, 1, 0);
+    end
+  end
+endtask
+
 task automatic run_test(string name);
   case (name)
     "modes": t_modes();
@@ -1408,6 +1462,7 @@ task automatic run_test(string name);
     "abort": t_abort();
     "stale_ends": t_stale_ends();
     "timeout_off": t_timeout_off();
+    "table_attrs": t_table_attrs();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
