@@ -323,11 +323,38 @@ to the unit.
    * - ``walk_ntlb_fills``
      - Every NTLB fill compared with the stage-2 tables of its VMID, for
        walks that start from an S1WC hit, at every pair of page sizes
+   * - ``walk_update_stall``
+     - Walks that set A, D and AF while the read and update hand-overs
+       stall at random, then the update hand-over blocked past a 600-cycle
+       limit: every walk ends once with ``TIMEOUT`` and one error event,
+       every held update is withdrawn with one cancel, and later walks set
+       the flags
+   * - ``walk_abort``
+     - A descriptor that stales a walk during its access-flag pair, late in
+       its count: the update engine answers ``ABORTED`` once, and the walk
+       translates after the limit, because ``ABORTED`` restarts the count
+   * - ``walk_stale_ends_s1``, ``walk_stale_ends_s2``
+     - Broadcasts that land 0 to 7 cycles after the read of each walk's
+       final leaf and stale only that walk, with every result and NTLB fill
+       checked
+   * - ``walk_timeout_off``
+     - ``WALK_TIMEOUT`` at 0 with one read held for 20,000 cycles: the walk
+       translates and raises no event
+   * - ``walk_table_attrs``
+     - U clear and NX set in every guest table descriptor, and guest table
+       pages inside one 2 MiB or 1 GiB stage-2 block
    * - ``walk2_modes``, ``walk2_updates``, ``walk2_timeout``,
        ``walk2_port_timeout``, ``walk2_stale_global``, ``walk2_random``,
-       ``walk2_reset``
+       ``walk2_reset``, ``walk2_update_stall``, ``walk2_abort``,
+       ``walk2_stale_ends``, ``walk2_timeout_off``
      - The tests of the same names above, on a second build of the
        testbench with ``NUM_WALKERS=2``, as in the reduced layout build
+
+Every test also checks that no result other than an error leaves the
+walker in the cycle after a descriptor that stales its walk. The testbench
+can stall the read and update hand-overs between transfers, because
+``pst_adupd`` never holds back a context the walker offers, so the walker's
+held-update and update-timeout paths are reached only through that stall.
 
 Exactly-once proof
 ~~~~~~~~~~~~~~~~~~
