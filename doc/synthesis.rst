@@ -629,6 +629,15 @@ routing along the edges of the small units.
      - 1,057.0
      - 0.4
      - passes: every net routed, no DRC or antenna violation
+   * - ``pwc``
+     - ``S1WC_ENTRIES=8``, ``S2WC_ENTRIES=8``, ``NTLB_ENTRIES=8``
+     - 27,561
+     - 3,791.1
+     - 87.4
+     - 30.0
+     - 825.8
+     - 1.8
+     - passes: every net routed, no DRC or antenna violation
 
 ``sdn`` took 21 minutes, ``axi`` 29 minutes, ``csr`` 42 minutes and ``xbar``
 97 minutes (70 of them in detailed routing, 4.8 GB peak) on a shared
@@ -638,7 +647,12 @@ worst hold path at BC is ``xbar_won_q[1]`` to ``xbar_slot_held_q[5]``.
 ``ras`` took 25 minutes. Its worst setup path runs from the event input
 ``slice_event`` to ``ras_inc_s1``, and its worst hold path at BC, with
 0.4 ps, from the input ``csr_count_clear`` to a counter flop, so routing took
-4.6 ps of the 5 ps hold margin there. The worst setup path of ``csr`` is the APB decode from
+4.6 ps of the 5 ps hold margin there. ``pwc`` took 108 minutes (56 of them
+in detailed routing, 9.2 GB peak). Its worst setup path runs from the
+broadcast descriptor input ``sdn_bc_desc`` into an S1WC record, through the
+600 ps input budget, and its worst hold path at BC from ``sdn_bc_desc`` into
+the last-descriptor register. The ``pwc`` layout is of the RTL before the
+filled bit of each entry was added (see the walk-cache guide, Parity). The worst setup path of ``csr`` is the APB decode from
 ``apb_paddr`` to ``apb_pslverr``, which runs from input to output through
 both port budgets. Their
 worst hold paths at BC are ``sdn_slot_valid_q[1]`` (2.4 ps) and
@@ -661,7 +675,12 @@ The other units have no finished layout:
        routing (2,401 violations after the first iteration). Its worst path,
        ``walk_stale[7]`` to ``xwr_data[63]``, runs from input to output and
        uses both port budgets.
-   * - ``itlb``, ``l1tlb``, ``pwc``, ``walk``, ``l2slice``
+   * - ``itlb``
+     - stopped for time during synthesis, so that the walker could route.
+   * - ``walk``
+     - stopped once in detailed routing for lack of memory while two other
+       units routed, and started again from its global route.
+   * - ``l1tlb``, ``l2slice``
      - not run.
 
 Netlist checks
