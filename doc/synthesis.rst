@@ -425,47 +425,55 @@ On ASAP7 about 60,000 cells take 18 GB to route and about 30,000 cells route
 in an hour, and a machine of two cores takes two to three times as long. By
 these figures the walker alone would need more memory than the machine has,
 and eight to twelve hours of routing. ``make pnr`` therefore uses
-``PST_SIZE=reduced``:
+``PST_SIZE=reduced``. The larger units are cut to the sizes below, and
+the smaller ones keep their layout-build parameters (see Layout results).
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 38 12 10 8 20
+   :widths: 12 44 14 30
 
    * - Unit
      - Reduced parameters
-     - Cells
-     - Flops
-     - Macros
-     - Slack (ps)
+     - Mapped cells
+     - Note
    * - ``walk``
      - ``NUM_SLICES=2``, ``NUM_WALKERS=2``
      - 34,288
-     - 6,126
-     - 0
-     - 410.6
+     - 6,126 flops, 410.6 ps slack unplaced
+   * - ``itlb``
+     - ``ENTRIES=8``, ``NUM_PORTS=1``, ``IS_ITLB=1``
+     - 34,775
+     - 42,773 cells with 16 entries
    * - ``l1tlb``
-     - ``ENTRIES=16``, ``NUM_PORTS=1``, ``IS_ITLB=1``
-     - 42,773
-     - 6,217
-     - 0
-     - 81.9
+     - ``ENTRIES=8``, ``NUM_PORTS=1``, ``IS_ITLB=0``
+     - not measured
+     - 56,751 cells with 8 entries and two ports
+   * - ``pwc``
+     - ``S1WC_ENTRIES=8``, ``S2WC_ENTRIES=8``, ``NTLB_ENTRIES=8``
+     - 23,722
+     -
    * - ``l2slice``
      - ``NUM_CORES=2``, ``NUM_MSHRS=4``, ``NUM_WAITERS=8``
      - 54,957
-     - 7,754
-     - 24
-     - 61.4
+     - 7,754 flops, 24 macros
 
-These figures come from ``syn/synth.sh <unit> reduced``. The slice stays
-above the 40,000-cell guide even when reduced, because most of its cells are
-at its own level (32,351) and in its eight way checks, which the MSHR count
-does not change.
+The walker and slice figures come from ``syn/synth.sh <unit> reduced``. The
+ITLB, DTLB and walk-cache figures come from the flow's own synthesis step
+with the parameters given (``VERILOG_TOP_PARAMS`` on the make command line of
+``syn/synth.sh``). The L1 cells sit mostly in the miss queue and the slots,
+which the entry count does not change (13,000 cells of slots and 10,000 of
+miss queue in the ITLB at 8 entries), and a second port doubles the slots,
+so the DTLB is laid out with one port. The slice stays above the
+40,000-cell guide even when reduced, because most of its cells are at its
+own level (32,351) and in its eight way checks, which the MSHR count does not
+change. With four 4 KiB ways, two replay slots and two filters it maps to
+41,135 cells, but only six ways have been built and tested, so that size is
+not used.
 
 The reduced units keep the pipeline stages of the full-size units, but
-their compare and select trees are shallower. The reduced L1 meets timing
-while the full-size DTLB does not, so a reduced layout that meets timing does
-not clear the full-size design. Wire lengths of the full-size arrays are not
-shown either.
+their compare and select trees are shallower, so a reduced layout that meets
+timing does not clear the full-size design. Wire lengths of the full-size
+arrays are not shown either.
 
 Walk-cache area
 ~~~~~~~~~~~~~~~
