@@ -458,9 +458,9 @@ the smaller ones keep their layout-build parameters (see Layout results).
      - 7,754 flops, 24 macros
 
 The walker and slice figures come from ``syn/synth.sh <unit> reduced``. The
-ITLB, DTLB and walk-cache figures come from the flow's own synthesis step
-with the parameters given (``VERILOG_TOP_PARAMS`` on the make command line of
-``syn/synth.sh``). The L1 cells sit mostly in the miss queue and the slots,
+ITLB, DTLB and walk-cache figures come from the flow's synthesis step alone,
+run as shown under Small units with ``VERILOG_TOP_PARAMS`` set to the
+parameters given and without the module sharing of ``syn/synth.sh``. The L1 cells sit mostly in the miss queue and the slots,
 which the entry count does not change (13,000 cells of slots and 10,000 of
 miss queue in the ITLB at 8 entries), and a second port doubles the slots,
 so the DTLB is laid out with one port. The slice stays above the
