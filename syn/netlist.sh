@@ -147,8 +147,8 @@ fi
 echo "== top-level smoke test in Verilator on $netlist"
 obj=$work/tb_top_$tag
 
-# Compile through ccache, so that an edited copy of the netlist recompiles only the files
-# its edit changed
+# Compile through ccache, so that a rebuild of an unchanged netlist reuses its objects. An
+# edited copy usually changes the model header, and then every file is compiled again.
 if command -v ccache >/dev/null; then
   export OBJCACHE=ccache
   export CCACHE_DIR=$work/ccache
