@@ -718,39 +718,54 @@ Note that a flop without reset whose next value is known while reset is held
 becomes known at the first clock edge, and this check does not find it.
 
 ``make netlist-test`` builds ``tb_top`` on the netlist in Verilator and runs
-the two-core smoke test (``+test=smoke +seed=31``). The file list
-``dv/netlist/tb.f`` leaves out the stale-fill checker and the array fault
-injectors, because they bind into units that the flat netlist does not have.
-The port checker ``pst_top_sva`` stays in. Verilator has two-state values, so
-this test does not see X.
+the two-core smoke test (``+test=smoke +seed=31``). Verilator writes the C++
+model first, and ``make`` then compiles it with clang at -O0 through its
+precompiled header and ccache, because gcc needs about 9 GB for some of the
+generated files. The file list ``dv/netlist/tb.f`` leaves out the L1 checker
+``pst_l1tlb_sva``, the stale-fill checker and the array fault injectors,
+because they bind into units that the flat netlist does not have. The port
+checker ``pst_top_sva``, the testbench model, the answer-time monitor and
+the AXI memory stay in. Verilator has two-state values, so this test does
+not see X.
+
+The netlist is synthesized again only when a file under ``rtl/`` or the Yosys
+commands change. ``dv/netlist/flop_groups.py`` lists the netlist's flops
+without asynchronous reset by RTL register, and ``dv/netlist/mutate.py``
+writes a netlist copy with one deliberate test bug (a flop's reset removed,
+or one output bit inverted) for ``PST_NETLIST``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 25 35
+   :widths: 30 25 45
 
    * - Command
      - RTL
      - Result
-   * - ``syn/netlist.sh reset`` (synthesis step)
-     - earlier RTL (before the shared round-robin arbiter)
-     - 644,324 cells, 114,361 flops, 16 RAMs, 2.3 GB peak, 75 minutes on a
-       loaded machine
-   * - ``make netlist-test``
-     - the same netlist
-     - not finished: the Verilator front end took 18 minutes (4.1 GB), and
-       the C++ model had compiled none of its 256 objects after 16 minutes
-       when it was stopped
+   * - ``syn/netlist.sh`` (synthesis step)
+     - the RTL before the reset check, the walk-cache filled bit and the
+       crossbar reset gate
+     - 645,170 cells: 645,080 generic gates with 114,980 flops, and 16
+       RAMs. 1,490 s, 2.4 GB peak
    * - ``make netlist-reset``
-     - an earlier netlist, written as assignments
-     - not finished: the Icarus compile was stopped after 20 minutes at
-       3.7 GB; the gate-instance form has not been run at this size
-   * - ``tb_reset.v`` in Icarus on the RTL (``iverilog -g2005 -I rtl/include
-       -s tb_reset dv/netlist/tb_reset.v`` with the files of
-       ``rtl/pst_full.f``)
-     - this tree
-     - passes, 2,665 checks. With the reset of ``axi_ar_count`` removed in
-       a copy (a deliberate test bug), ``m_axi_arvalid`` is X and 205 checks
-       fail.
+     - that netlist, as gate instances
+     - passes, 2,665 checks. Icarus compile 96.5 s at 6.0 GB, run 95.5 s at
+       2.3 GB. A copy with the reset of one DTLB slot-state flop removed (a
+       deliberate test bug) fails 200 checks, with ``lk_req_ready`` X from
+       cycle 6 after reset
+   * - ``make netlist-test``
+     - that netlist, as assignments
+     - the smoke test passes, with the same summary as ``top2_smoke`` on the
+       RTL (10 responses, 50 AXI reads, 16 AXI writes, worst lookup 1,014
+       cycles). The Verilator step took about 8.4 minutes at 4.0 GB and wrote
+       188 C++ files. The clang compile ran by hand with the command that
+       ``syn/netlist.sh`` now runs, because the run of the script was
+       stopped in its earlier gcc form, so this is not one clean run of the
+       target. A copy with one PA bit of a lookup port inverted has no
+       result, because its full compile did not fit in the time
+   * - ``tb_reset.v`` in Icarus on the RTL
+     - the RTL before the reset check
+     - passes, 2,665 checks, and fails 205 checks with the reset of
+       ``axi_ar_count`` removed in a copy
 
 Timing findings
 ---------------
@@ -828,15 +843,19 @@ Known issues
 * The mapping of ``pst_pwc`` takes about an hour with the flow's ABC
   script (``syn/synth.sh pwc``), most of it in the S1WC store.
 * ``pst_pwc`` meets the margin by 4.7 ps only (226.7 ps), on the path from
-  the broadcast descriptor into the NTLB records.
+  the broadcast descriptor into the NTLB records. The filled bit of each
+  entry was added after that run and was not synthesized. It adds one AND
+  gate after the parity check, whose paths had at least 287.3 ps of slack
+  in that netlist (``u_ntlb/valids``, by OpenSTA on the netlist of
+  ``syn/synth.sh pwc``).
 * The S1WC lookup stage still selects an entry, reads it through a 64-way
   multiplexer and checks its parity in one cycle, and the parity result
   clears the entry in the same cycle. This is the longest path of
   ``pst_pwc`` after the replacement bits (see Walk-cache area).
 * The module sharing of ``syn/synth.sh`` relies on an option that the slang
   frontend marks experimental.
-* ``make netlist-test`` has no result, because the Verilator model of the
-  644,324-gate netlist did not compile in the time given, and ``make
-  netlist-reset`` has run on the RTL only (see Netlist checks).
+* The netlist checks ran on the RTL before the last three RTL changes, and
+  the pass of ``make netlist-test`` comes from a compile by hand with the
+  script's command, not from one run of the target (see Netlist checks).
 * The full-size crossbar has not been timed, so the notice path between the
   slice and the crossbar is checked on the two-core, two-slice netlist.
