@@ -646,6 +646,15 @@ routing along the edges of the small units.
      - 825.8
      - 1.8
      - passes: every net routed, no DRC or antenna violation
+   * - ``adupd``
+     - ``NUM_WALKERS=8``
+     - 11,647
+     - 1,473.3
+     - 72.2
+     - 23.5
+     - 545.8
+     - 0.3
+     - passes: every net routed, no DRC or antenna violation
 
 ``sdn`` took 21 minutes, ``axi`` 29 minutes, ``csr`` 42 minutes and ``xbar``
 97 minutes (70 of them in detailed routing, 4.8 GB peak) on a shared
@@ -660,7 +669,12 @@ in detailed routing, 9.2 GB peak). Its worst setup path runs from the
 broadcast descriptor input ``sdn_bc_desc`` into an S1WC record, through the
 600 ps input budget, and its worst hold path at BC from ``sdn_bc_desc`` into
 the last-descriptor register. The ``pwc`` layout is of the RTL before the
-filled bit of each entry was added (see the walk-cache guide, Parity). The worst setup path of ``csr`` is the APB decode from
+filled bit of each entry was added (see the walk-cache guide, Parity).
+``adupd`` took 32 minutes in its third run, the first on a machine not
+shared with a CI run. Its worst setup path runs from the input
+``walk_stale`` to the output ``xwr_data`` through both port budgets, and its
+worst hold path at BC, with 0.3 ps, from the input ``walk_addr`` into the
+address register ``ad_addr``. The worst setup path of ``csr`` is the APB decode from
 ``apb_paddr`` to ``apb_pslverr``, which runs from input to output through
 both port budgets. Their
 worst hold paths at BC are ``sdn_slot_valid_q[1]`` (2.4 ps) and
@@ -677,17 +691,14 @@ The other units have no finished layout:
 
    * - Unit
      - State
-   * - ``adupd``
-     - 11,630 cells after global routing, with 23.8 ps of setup and 5.6 ps
-       of hold slack there at the worst corner; stopped for time in detailed
-       routing (2,401 violations after the first iteration). Its worst path,
-       ``walk_stale[7]`` to ``xwr_data[63]``, runs from input to output and
-       uses both port budgets.
    * - ``itlb``
      - stopped for time during synthesis, so that the walker could route.
    * - ``walk``
-     - stopped once in detailed routing for lack of memory while two other
-       units routed, and started again from its global route.
+     - 40,318 cells and 5,312.8 um2 after global routing, with 161.4 ps of
+       setup and 5.1 ps of hold slack there at the worst corner and no
+       violation. Detailed routing was stopped twice: once for lack of memory
+       while two other units routed, and once for time after it had been
+       started again from the global route.
    * - ``l1tlb``, ``l2slice``
      - not run.
 
