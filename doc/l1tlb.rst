@@ -385,8 +385,9 @@ measures ``H`` and ``T_L2`` (from the first cycle of ``mreq_valid`` to the
 fill) and fails if a lookup that met no descriptor, dropped fill, error event
 or bit flip took longer than the bound of Answer bound computed from them.
 
-The checker ``pst_l1tlb_sva`` (bound into every instance) checks that every accepted ID is
-answered exactly once within 8,192 cycles, ready and valids in reset, the
+The checker ``pst_l1tlb_sva`` (bound into every instance, in this testbench
+and at the top level) checks that every accepted ID is answered exactly once,
+ready and valids in reset, the
 notice and fill pairing, the miss request hold, and the acknowledgment timing.
 It also checks that a new miss leaves as many free entries as slots wait to
 replay and that every error event carries a count. ``pst_l1_array_sva``
@@ -394,7 +395,12 @@ checks that at most one entry is selected and that no two sound entries can
 both hit one lookup. ``pst_l1_slots_sva`` numbers the slots in acceptance
 order and checks that no replay passes an older slot in replay state.
 ``pst_l1_missq_sva`` checks that an entry in send state is passed by at most
-seven others.
+seven others. The answer limit of ``pst_l1tlb_sva`` is the define
+``PST_L1_ANSWER_BOUND``, which this testbench sets to 8,192 cycles because its
+model answers every miss request in a known time. At the top level it is
+left at 0 (no limit), and the answer-time monitor checks the bound of the
+specification instead, because a slow memory with ``WALK_TIMEOUT`` at 0 may
+hold a lookup for longer.
 
 .. list-table::
    :header-rows: 1
@@ -435,6 +441,13 @@ seven others.
        for an entry while younger misses stream in on port 0, and the fills
        are released one at a time. The waiting miss must send the first miss
        request after it.
+   * - ``l1tlb_dtlb_free_round``
+     - A lookup parked behind eight busy miss-queue entries while a
+       two-descriptor batch drops all eight fills, the same with a flipped
+       parity bit masking an older replay's hit, and the batch again with one
+       miss request accepted every fourth cycle. Each case is compared with
+       an undisturbed twin, and the added delay must be above zero and at
+       most ``9 * T_L2`` per event
    * - ``l1tlb_dtlb_classjoin``, ``l1tlb_itlb_classjoin``
      - A supervisor lookup merged behind a user lookup that faults, followed
        by a stream of user lookups to the same supervisor-only page. It must

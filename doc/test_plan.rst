@@ -628,7 +628,9 @@ Each invalidation command that is in progress at acceptance or accepted while
 the lookup is open adds one ``T_walk`` to every walk counted in ``W`` and one
 L2 request to ``R_L1``. Every L1 entry that the injectors have corrupted since
 the last reset also adds one L2 request to ``R_L1``, because the monitor
-cannot see which of them are cleared under the lookup. No bound applies while
+cannot see which of them are cleared under the lookup. For a data lookup,
+each of those invalidations and corrupt entries also adds ``9 * T_L2`` to
+``T_L1``, one free-entry round of the DTLB miss queue. No bound applies while
 ``WALK_TIMEOUT`` is 0. The plusarg ``+no_bound_check`` turns the checks off
 and keeps the report.
 
@@ -656,6 +658,11 @@ starved, not one that is slow.
    * - ``top_bound_stress_b``
      - The same with ``WALK_TIMEOUT`` at 2,000, at which most walks end in a
        translation or a fault and a few reach the limit.
+   * - ``top_slow_read``
+     - ``WALK_TIMEOUT`` at 0, and the guest leaf read behind one fetch and
+       one load of core 0 held for 9,000 cycles. Both must be answered with
+       their translation after the read, with no assertion failure, so no
+       L1 checker may limit the answer time there.
    * - ``top_sdn_ctx_switch``
      - Core 0 switches between two PCIDs of one VMID by shadow writes and a
        commit, 32 times, with 200 lookups on its three ports, 40 on the other
