@@ -443,7 +443,11 @@ Interrupt
      - 1
      - Level interrupt, the OR over classes of ``IRQ_STATUS`` AND
        ``IRQ_ENABLE``. It is driven from a flop, so it follows the two
-       registers one cycle later.
+       registers one cycle later. An ``IRQ_ENABLE`` write holds from the
+       clock edge that ends its access phase, so ``err_irq`` follows it at
+       the second edge after the access phase. An ``IRQ_STATUS`` write
+       clears its bits one edge later than that, so ``err_irq`` falls at the
+       third edge.
 
 Contexts
 --------

@@ -182,8 +182,31 @@ passed):
 | CI wall time, six cores | 27.0 minutes (1,621 s), 131 processor-minutes: test 1,066 s (74.9), mutants 1,621 s (49.8), elab 279 s, formal 247 s, lint 107 s, coverage 7 s | `.ci/run` |
 | CI wall time, two cores | this tree under `taskset -c 0,1` with `PST_JOBS=2`: lint, elab, formal, test (2,792 s, 65.8 processor-minutes, 136 tests pass) and coverage passed; mutants had reached row 8 of 30 after 55 minutes when this was written, so the run's total is not known. An earlier tree's whole two-core run took 72.7 minutes and 144.5 processor-minutes, against 131 for this tree | `.ci/run` |
 | slow-corner timing, unplaced, every unit at layout size | every unit meets the 222 ps margin; the least is `pst_pwc` with 226.7 ps | `syn/synth.sh <unit>`, see `doc/synthesis.rst` |
-| layout, unit by unit | `sdn`, `axi` and `csr` pass at both corners; the others are unfinished or not run | `syn/pnr.sh <unit>` (`make pnr`) |
+| layout, unit by unit at reduced sizes | `sdn`, `axi`, `csr`, `xbar`, `ras`, `adupd` and `pwc` pass at both corners (table below); `walk` did not finish, `itlb`, `l1tlb` and `l2slice` have no layout | `syn/pnr.sh <unit>` (`make pnr`) |
+| reset of the netlist from X in Icarus | passes, 2,665 checks on the two-core netlist (645,170 cells), and fails on a copy with one flop's reset removed | `make netlist-reset` (outside CI) |
+| two-core smoke test on the netlist | passes, with the same summary as on the RTL; the C++ compile was run by hand with the script's command | `make netlist-test` (outside CI) |
+| registers without asynchronous reset | 192 registers, each waived with its reason in `rtl/reset_waivers.txt`; none holds control state | `make elab` |
 | protocol models | the slice configurations of the fill-slot change give their expected result; the whole set was not rerun | `make model` (outside CI) |
+
+Unit layouts, each a separate top at the parameters given, from
+`syn/config.mk` and `syn/constraint.sdc` (slack in ps, WC the slow corner,
+BC the fast corner, all routed with no DRC or antenna violation):
+
+| unit | parameters | cells | area (um2) | setup WC | hold WC | setup BC | hold BC |
+|---|---|---|---|---|---|---|---|
+| `sdn` | `NUM_CORES=2`, `NUM_SLICES=2` | 2,410 | 280.3 | 1,009.9 | 27.6 | 1,322.9 | 2.4 |
+| `axi` | defaults | 4,515 | 504.8 | 760.6 | 25.3 | 875.8 | 2.8 |
+| `csr` | `NUM_CORES=2`, `NUM_SLICES=2`, `NUM_WALKERS=8` | 6,122 | 710.4 | 129.6 | 34.8 | 596.6 | 1.4 |
+| `ras` | `NUM_CORES=2`, `NUM_SLICES=2` | 7,781 | 886.3 | 468.6 | 29.9 | 1,057.0 | 0.4 |
+| `adupd` | `NUM_WALKERS=8` | 11,647 | 1,473.3 | 72.2 | 23.5 | 545.8 | 0.3 |
+| `xbar` | `NUM_CORES=2`, `NUM_SLICES=2` | 13,843 | 1,710.0 | 158.2 | 37.2 | 601.9 | 2.9 |
+| `pwc` | 8 entries in each of `S1WC`, `S2WC`, `NTLB` | 27,561 | 3,791.1 | 87.4 | 30.0 | 825.8 | 1.8 |
+
+Each row is measured by `syn/pnr.sh <unit>`, which `make pnr` runs for
+every unit. The `sdn`, `axi` and `csr` layouts are of an earlier tree with
+the same RTL for those units. The `xbar` and `pwc` layouts are of the RTL
+before the crossbar's reset gate and the walk-cache filled bit.
+`doc/synthesis.rst` gives the worst paths and the run times.
 
 ## Known issues
 
@@ -217,27 +240,49 @@ Timing, synthesis and layout:
 - The ITLB's slack moved between synthesis runs of nearly the same RTL
   (428.8 ps and 504.6 ps). The cause was not investigated.
 - Unit timing is on unplaced netlists, without wire delay or buffering.
-- `make pnr` has finished and passed three units: `sdn` (2,410 cells), `axi`
-  (4,515 cells) and `csr` (6,122 cells), each routed with no DRC or antenna
-  violation, with hold slack of 1.4 to 2.8 ps at the fast corner. `adupd` was
-  stopped for time in detailed routing, after 23.8 ps of setup slack at
-  global routing on a path from input to output through both port budgets
-  (`csr`'s worst path is of the same kind). `ras` was killed for memory in
-  an earlier run and not repeated. `xbar`, `itlb`, `l1tlb`, `pwc`, `walk` and
-  `l2slice` have not been laid out. `make pnr` does not wait for free memory
-  before routing.
+- `walk` has no finished layout (miss after two attempts). At
+  `NUM_WALKERS=2` it reached global routing with 40,318 cells, 161.4 ps of
+  setup and 5.1 ps of hold slack and no violation; detailed routing was
+  stopped once for lack of memory while two other units routed and once for
+  time.
+- `itlb` (8 entries) was stopped for time during synthesis, and `l1tlb` (8
+  entries, one port) and `l2slice` have not been laid out. The reduced slice
+  (54,957 cells) stays above the 40,000-cell guide, because its own level
+  and its eight way checks do not shrink with the MSHR count, and only six
+  4 KiB ways have been tested.
+- The DTLB is laid out with one lookup port, because two ports take it to
+  56,751 cells even at eight entries.
+- The hold slack at the fast corner is under 3 ps in every unit layout (0.3
+  ps in `adupd` and 0.4 ps in `ras`, both from an input port), because the
+  flow repairs hold to 5 ps and routing takes most of it.
+- `syn/pnr.sh` waits for free memory before a unit's detailed route, sized
+  by an estimate of 1.5 GB and 0.3 GB per thousand cells; two units that
+  start routing at once can still exceed it.
+- The walk-cache filled bit and the crossbar's reset gate were added after
+  their layouts and were not synthesized. The filled bit adds one gate after
+  the parity check, whose paths had at least 287.3 ps of slack unplaced.
 - The port delays of the unit layouts are taken from one flop's clock pin,
   so the neighbour's clock insertion delay is assumed equal to the unit's own
   and skew between flops is left to the 50 ps uncertainty.
-- `make netlist-test` has no result: the Verilator model of the 644,324-gate
-  layout-build netlist did not compile in the time given. `make
-  netlist-reset` has not finished on the netlist (the Icarus compile was
-  stopped after 20 minutes); its testbench passes on the RTL and catches a
-  removed reset there. It cannot find a flop without reset whose next value
-  is already known while reset is held, nor an X masked further down.
-- 101,405 flops of the layout-build netlist have no asynchronous reset. They
-  are expected to be array and data flops, but which of them hold control
-  state has not been checked.
+- The netlist checks ran on the netlist of the RTL before the last three
+  RTL changes. The pass of `make netlist-test` is not one clean run of the
+  target: its Verilator step came from the script's earlier gcc form and the
+  clang compile was run by hand with the command the script now runs.
+- `make netlist-test` has not been shown to fail: a netlist copy with one
+  PA bit inverted did not finish its full recompile in the time given.
+- `make netlist-test` runs only the 10-lookup two-core smoke test, without
+  the L1 and no-stale checkers or the fault injectors, from random two-state
+  flop values. It needs clang, because gcc needs about 9 GB for some of the
+  generated files, and takes about an hour on a shared machine.
+- `make netlist-reset` needs 6.0 GB, and cannot find a flop without reset
+  whose next value is already known while reset is held, nor an X masked
+  further down.
+- The reset waivers are argued from the RTL and backed by runs from all-zero,
+  all-one and random start values, not proven. The check reads the layout
+  build only, and it trusts a flop with an asynchronous load as reset.
+- Yosys warns of multiple drivers on the module-level loop integers
+  `lvl_idx` and `sel_idx` of `pst_pwc_store` and `ctx_dec` of
+  `pst_walk_ctl`. They drive only loop counters.
 
 Design:
 
@@ -245,13 +290,20 @@ Design:
   lookup in `top_bound_stress`), because the L1 terms replace the crossbar
   hold time by `T_L2`, so the monitor catches a lost or starved lookup, not
   a slow one. The L1 terms are derived from the RTL, not proven.
-- Design review row 32: the Answer time allowance for invalidations and
-  corrupt entries leaves out the delay of a data lookup that waits for a
-  free miss-queue entry while older fills are dropped (open; no overrun
-  shown).
-- Design review row 33: the L1 checker `pst_l1tlb_sva` fails any lookup not
-  answered within 8,192 cycles, which the specification allows when
-  `WALK_TIMEOUT` is 0 (open).
+- The `9 * T_L2` allowance per invalidation and corrupt entry of a data
+  lookup (design review row 32) is derived from the RTL and measured in one
+  unit test (`l1tlb_dtlb_free_round`), not proven, and no top-level test
+  comes near the widened bound.
+- `rtl/pst_walk_ctl.v` holds logic that no input reaches: the S2LK wait
+  branch, the engine check in the stepping phase, the stale terms of the
+  fill phase and the S1WC-fill arbiter, which never has two requesters.
+- The walker's held-update and update-timeout paths are reached only in the
+  walker unit tests, through a testbench stall, because `pst_adupd` never
+  holds back a context that the walker offers.
+- `err_irq` falls at the third clock edge after an `IRQ_STATUS` write that
+  clears the last enabled class, one edge after an `IRQ_ENABLE` write would
+  move it, because the clear reaches the status one cycle later. The
+  specification states this.
 - A read already in the memory port's two-entry address queue is not
   withdrawn by the walk timeout. It holds an AXI ID until its late response,
   as the specification states.
@@ -284,15 +336,27 @@ Design:
 
 Verification:
 
-- The eight-core CI time of this tree was not measured, because the two-core
-  measurement held two of the cores at the time: six cores took 27.0
-  minutes and 131 processor-minutes.
-- The two-core CI time of this tree has not been measured to the end (the
-  mutants target was still running after 55 minutes). The whole two-core
-  figure (72.7 minutes) is of an earlier tree that needed 144.5
-  processor-minutes, against 131 for this tree on six cores.
-- The expression coverage of `rtl/pst_walk_ctl.v` is 86.6 %, under the 90 %
-  aim; its unhit terms were not analysed.
+- The two-core CI time of this tree has not been measured. The whole
+  two-core figure (72.7 minutes) is of an earlier tree that needed 144.5
+  processor-minutes.
+- The L1 checkers now run in every top-level test, and the incremental form
+  of their duplicate check ran in the L1 unit tests and in CI only.
+- The answer-time monitor counts every invalidation and every L1 flip since
+  reset (ITLB flips included) for the `9 * T_L2` term too, so it
+  over-counts.
+- `top2_spec_timeout_restart` depends on this walker's speed (about 180
+  cycles of margin each way), and `top2_spec_ras_sdn` bounds the error
+  counters only from above in its invalidation rounds, because the
+  specification lets the event be raised or not.
+- The crossbar proofs vary only a few bits of each key, ID and record, the
+  MSHR answer properties are bounded at 30 and 24 cycles, and MSHR progress
+  within the Answer time bound is not proved. A failing MSHR property ends
+  as ERROR without a trace in `make formal`, and the crossbar return proof
+  took 832 s on a loaded machine against the 1,200 s limit per proof file.
+- The expression points of `rtl/pst_walk_ctl.v` that no test reaches need a
+  walk of over 1,048,575 cycles (2 points) or a read and an update answer for
+  one context in one cycle (8 points), or lie in the logic that no input
+  reaches (6 points).
 - The netlist checks, the layouts and `make synth` are outside CI, so a
   change can pass CI and break them.
 - In the CI test run the full-size top-level build counts cover points only,
