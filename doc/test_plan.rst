@@ -472,14 +472,14 @@ elaborates has no points at all.
 
 Exclusions are listed in ``dv/coverage_waivers.txt``, each with the file, the
 lines or a pattern, and a reason. An excluded point leaves both the hit count
-and the total. The list holds no exclusion.
+and the total. The list holds one exclusion, the ``default`` arm of the phase
+case in ``rtl/pst_walk_ctl.v``, which no phase value reaches.
 
 Results
 -------
 
-The ``.ci/run`` of this tree measured the figures below over its 136
-passing tests (no test failed), on six cores. Files not listed reached 100% of
-lines, branches and expressions.
+The ``.ci/run`` of this tree measured the figures below over its 161
+passing tests (no test failed), on eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -493,10 +493,22 @@ lines, branches and expressions.
      - 123/124 (99.2%)
      - 57/58 (98.3%)
      - 78/80 (97.5%)
+   * - ``rtl/pst_axi.v``
+     - 123/123 (100%)
+     - 58/58 (100%)
+     - 120/120 (100%)
+   * - ``rtl/pst_csr.v``
+     - 130/130 (100%)
+     - 125/125 (100%)
+     - 459/459 (100%)
    * - ``rtl/pst_l1_array.v``
      - 118/119 (99.2%)
      - 33/34 (97.1%)
      - 102/102 (100%)
+   * - ``rtl/pst_l1_errcnt.v``
+     - 16/16 (100%)
+     - 10/10 (100%)
+     - 6/6 (100%)
    * - ``rtl/pst_l1_missq.v``
      - 80/80 (100%)
      - 30/30 (100%)
@@ -509,6 +521,14 @@ lines, branches and expressions.
      - 188/188 (100%)
      - 43/43 (100%)
      - 95/96 (99.0%)
+   * - ``rtl/pst_l2_check.v``
+     - 15/15 (100%)
+     - 3/3 (100%)
+     - 16/16 (100%)
+   * - ``rtl/pst_l2_inv.v``
+     - 98/98 (100%)
+     - 48/48 (100%)
+     - 75/75 (100%)
    * - ``rtl/pst_l2_mshr.v``
      - 169/170 (99.4%)
      - 74/75 (98.7%)
@@ -517,33 +537,73 @@ lines, branches and expressions.
      - 227/230 (98.7%)
      - 92/96 (95.8%)
      - 219/231 (94.8%)
+   * - ``rtl/pst_pwc.v``
+     - 116/117 (99.1%)
+     - 50/51 (98.0%)
+     - 95/95 (100%)
+   * - ``rtl/pst_pwc_store.v``
+     - 65/65 (100%)
+     - 23/23 (100%)
+     - 40/40 (100%)
    * - ``rtl/pst_ras.v``
      - 84/84 (100%)
      - 23/23 (100%)
      - 37/39 (94.9%)
+   * - ``rtl/pst_rr_arb.v``
+     - 20/20 (100%)
+     - 11/11 (100%)
+     - 4/4 (100%)
+   * - ``rtl/pst_sdn.v``
+     - 92/92 (100%)
+     - 40/40 (100%)
+     - 117/117 (100%)
+   * - ``rtl/pst_sram_1p.v``
+     - 4/4 (100%)
+     - 4/4 (100%)
+     - none
+   * - ``rtl/pst_top.v``
+     - 2/2 (100%)
+     - 4/4 (100%)
+     - 4/4 (100%)
    * - ``rtl/pst_walk.v``
-     - 134/135 (99.3%)
-     - 40/41 (97.6%)
+     - 135/135 (100%)
+     - 41/41 (100%)
      - 5/5 (100%)
+   * - ``rtl/pst_walk_arb.v``
+     - 6/6 (100%)
+     - 5/5 (100%)
+     - 27/27 (100%)
+   * - ``rtl/pst_walk_chk.v``
+     - 50/50 (100%)
+     - 19/19 (100%)
+     - 55/55 (100%)
    * - ``rtl/pst_walk_ctl.v``
-     - 248/256 (96.9%)
-     - 108/114 (94.7%)
-     - 279/322 (86.6%)
+     - 253/255 (99.2%)
+     - 111/113 (98.2%)
+     - 305/322 (94.7%)
+   * - ``rtl/pst_walk_out.v``
+     - 51/51 (100%)
+     - 6/6 (100%)
+     - 44/44 (100%)
    * - ``rtl/pst_walk_step.v``
      - 307/307 (100%)
      - 76/76 (100%)
-     - 120/124 (96.8%)
+     - 123/124 (99.2%)
    * - ``rtl/pst_xbar.v``
-     - 172/173 (99.4%)
+     - 174/175 (99.4%)
      - 55/56 (98.2%)
-     - 63/63 (100%)
+     - 64/64 (100%)
    * - Total
-     - 2851/2867 (99.4%)
-     - 1121/1136 (98.7%)
-     - 2341/2410 (97.1%)
+     - 2860/2870 (99.7%)
+     - 1124/1135 (99.0%)
+     - 2374/2414 (98.3%)
 
-Expression coverage of ``rtl/pst_walk_ctl.v`` is under the 90% aim (86.6%).
-Its unhit terms were not analysed.
+Every file is above the 90% aim. The lowest expression figure is that of
+``rtl/pst_walk_ctl.v`` (94.7%). Of its 17 unhit points, 2 need a walk of over
+1,048,575 cycles, 8 need a read and an update answer for one context in one
+cycle, 1 is reached only at eight walkers by a case the two-walker build
+cannot make, and 6 lie in logic that no input reaches (see the README known
+issues).
 
 All 65 cover points were hit, ``c_old_fill_gate`` among them (27 times).
 

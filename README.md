@@ -167,20 +167,18 @@ updates, `top_perf_walk` measures 1.70 walks per 100 cycles. That is not the
 target's condition.
 
 Other results, from one run of `.ci/run` on a clean clone of this tree with
-an empty HOME, limited to six of the machine's eight cores (`taskset -c 2-7`,
-`PST_JOBS=6`) while a two-core run held the other two (all six targets
-passed):
+an empty HOME on the machine's eight cores (all six targets passed):
 
 | check | result | command |
 |---|---|---|
 | lint, both builds | clean (waivers with reasons) | `make lint` |
-| tests | 136 tests, all pass; `dv/known_failures.txt` is empty | `make test` |
-| elaboration, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| proofs | `formal/sdn` (shootdown, abc pdr), `formal/nostale` (no stale fill, abc pdr) and `formal/walk` (exactly-once return, bounded at depth 23) pass | `make formal` |
-| line, branch and expression coverage of the RTL | 99.4 % lines, 98.7 % branches, 97.1 % expressions, 65 of 65 cover points hit | `make coverage` |
+| tests | 161 tests, all pass; `dv/known_failures.txt` is empty | `make test` |
+| elaboration, both builds | no latch, loop, undriven or multiply driven net, and no register without asynchronous reset outside `rtl/reset_waivers.txt` | `make elab` |
+| proofs | `formal/sdn` (shootdown, abc pdr), `formal/nostale` (no stale fill, abc pdr), `formal/walk` (exactly-once return, bounded at depth 23), `formal/xbar` (delivery, credits, fairness, return order and records, unbounded) and `formal/mshr` (ownership unbounded, single answers bounded at 30 and 24 cycles) pass | `make formal` |
+| line, branch and expression coverage of the RTL | 99.7 % lines, 99.0 % branches, 98.3 % expressions (every file above 90 %, the least `pst_walk_ctl.v` with 94.7 %), 65 of 65 cover points hit | `make coverage` |
 | mutation table, 30 deliberate test bugs | 28 killed, row 16 proved equivalent by `dv/eqy/row16.eqy` and row 28 by `dv/eqy/row28.sby` | `make mutants` |
-| CI wall time, six cores | 27.0 minutes (1,621 s), 131 processor-minutes: test 1,066 s (74.9), mutants 1,621 s (49.8), elab 279 s, formal 247 s, lint 107 s, coverage 7 s | `.ci/run` |
-| CI wall time, two cores | this tree under `taskset -c 0,1` with `PST_JOBS=2`: lint, elab, formal, test (2,792 s, 65.8 processor-minutes, 136 tests pass) and coverage passed; mutants had reached row 8 of 30 after 55 minutes when this was written, so the run's total is not known. An earlier tree's whole two-core run took 72.7 minutes and 144.5 processor-minutes, against 131 for this tree | `.ci/run` |
+| CI wall time, eight cores | 27.6 minutes (1,653 s), 202.8 processor-minutes: test 1,498 s (123.8), mutants 1,653 s (67.5), formal 501 s (7.5), elab 279 s (3.2), lint 77 s (0.7), coverage 9 s | `.ci/run` |
+| CI wall time, two cores | not measured for this tree; at the 202.8 processor-minutes above it is estimated at about 100 minutes (an earlier tree's whole two-core run took 72.7 minutes for 144.5 processor-minutes) | `.ci/run` |
 | slow-corner timing, unplaced, every unit at layout size | every unit meets the 222 ps margin; the least is `pst_pwc` with 226.7 ps | `syn/synth.sh <unit>`, see `doc/synthesis.rst` |
 | layout, unit by unit at reduced sizes | `sdn`, `axi`, `csr`, `xbar`, `ras`, `adupd` and `pwc` pass at both corners (table below); `walk` did not finish, `itlb`, `l1tlb` and `l2slice` have no layout | `syn/pnr.sh <unit>` (`make pnr`) |
 | reset of the netlist from X in Icarus | passes, 2,665 checks on the two-core netlist (645,170 cells), and fails on a copy with one flop's reset removed | `make netlist-reset` (outside CI) |
@@ -336,9 +334,13 @@ Design:
 
 Verification:
 
-- The two-core CI time of this tree has not been measured. The whole
-  two-core figure (72.7 minutes) is of an earlier tree that needed 144.5
-  processor-minutes.
+- CI is estimated at about 100 minutes on two cores (not measured), close to
+  the 120-minute limit. Its processor time rose from 131 to 202.8 minutes,
+  mostly because the L1 checkers are now bound at the top level (the
+  full-size top-level build took 1,402 s against about 330 s), and because
+  the crossbar checker `pst_xbar_once_sva` makes the crossbar unit tests
+  about 20 times slower. Binding the L1 checkers in the two-core top-level
+  build only would recover most of it.
 - The L1 checkers now run in every top-level test, and the incremental form
   of their duplicate check ran in the L1 unit tests and in CI only.
 - The answer-time monitor counts every invalidation and every L1 flip since
