@@ -174,8 +174,10 @@ tail -1 "$work/test_build_$tag.log"
 # compile time of a test this short. Verilator names the header for gcc, so clang is given
 # it with -include-pch. The make runs on its own, so that the 4 GB Verilator process is
 # not held during the compile.
+left=$((${PST_VERILATOR_LIMIT:-7200} - $(date +%s) + start))
+[ "$left" -gt 0 ] || { echo "netlist: no time left of ${PST_VERILATOR_LIMIT:-7200} s for the C++ compile"; exit 1; }
 if ! /usr/bin/time -f "   compiled in %e s, %M kB peak" \
-  timeout $((${PST_VERILATOR_LIMIT:-7200} - $(date +%s) + start)) \
+  timeout "$left" \
   nice -n 10 make -C "$obj" -f Vtb_top.mk -j "$jobs" OPT_FAST=-O0 OPT_SLOW=-O0 CXX="$clang" \
   CFG_CXXFLAGS_COROUTINES=-std=gnu++20 "VK_PCH_I_FAST=-include-pch Vtb_top__pch.h.fast.gch" \
   "VK_PCH_I_SLOW=-include-pch Vtb_top__pch.h.slow.gch" >>"$work/test_build_$tag.log" 2>&1; then

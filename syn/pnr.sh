@@ -39,6 +39,11 @@ for unit in $units; do
       cells=$(python3 -c "import json, sys; print(json.load(open(sys.argv[1]))['globalroute__design__instance__count'])" \
         "$unit_work"/logs/asap7/*/base/5_1_grt.json 2>/dev/null || echo 0)
       need_kb=$(((cells * 3 / 10 + 1500) * 1024))
+
+      # Wait at most for nine tenths of the machine, so that a unit larger than the
+      # machine routes once the machine is nearly free instead of waiting forever
+      total_kb=$(awk '/^MemTotal:/ { print $2 }' /proc/meminfo)
+      [ "$need_kb" -le $((total_kb * 9 / 10)) ] || need_kb=$((total_kb * 9 / 10))
       while [ "$(awk '/^MemAvailable:/ { print $2 }' /proc/meminfo)" -lt "$need_kb" ]; do
         [ -n "${waited:-}" ] || echo "  waiting for $((need_kb / 1048576)) GB of free memory to route $cells cells"
         waited=1
