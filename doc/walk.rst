@@ -22,7 +22,7 @@ apart from their data:
      - Request and attempt data of every context, broadcast match, the
        payloads of lookups, reads and updates, and the other instances
    * - ``rtl/pst_walk_ctl.v``
-     - Phase of every context, the arbiters of every shared resource, the
+     - Phase of every context, the arbiters of the contended resources, the
        valid registers of lookups, reads and updates, update and fill flags,
        stale marking and timeout
    * - ``rtl/pst_walk_out.v``
@@ -33,7 +33,7 @@ apart from their data:
    * - ``rtl/pst_walk_chk.v``
      - Guest and host descriptor decode and checks
    * - ``rtl/pst_walk_arb.v``
-     - Round-robin arbiter, one instance per shared resource
+     - Round-robin arbiter, one instance per contended resource
 
 Ports
 -----
@@ -113,6 +113,10 @@ Every step of a walk passes through the same phases:
    engine reads that context's state, checks the answer, and writes back
    the next request or the walk's outcome.
 
+A stage-2 lookup never waits for a grant. Only the engine sends a context
+to it, one per cycle, and the lookup is issued in the next cycle, so that
+resource has no arbiter.
+
 A walk begins with an S1WC lookup keyed by mode, VMID, tag ID, stage-1 root
 and VPN. A hit gives the deepest cached table pointer, and the walk goes on
 one level below it. In nested mode every guest table page and the final IPA
@@ -175,7 +179,9 @@ the fill phase and sends its walk-cache fills, one per cycle per structure:
      - Every stage-2 translation read from memory, at its leaf size
 
 Only the deepest S1WC and S2WC entries are filled, because a later walk of
-the same region hits the deepest level first.
+the same region hits the deepest level first. Contexts enter the fill phase
+one per cycle, and each sends its S1WC fill in its first fill cycle, so the
+S1WC fill has no arbiter.
 
 Invalidations
 -------------
@@ -184,7 +190,7 @@ Each broadcast descriptor marks stale every busy context for which
 ``pst_inv_stales_walk`` is true. The match is made in the cycle of the
 descriptor, and a context that would send its result or a fill in that
 cycle holds it back. The match is applied to the granted context after the
-result and fill arbiters, to keep the broadcast port off their paths, so in
+result and fill selection, to keep the broadcast port off its paths, so in
 such a cycle no result or fill of that kind leaves at all. A stale context restarts from the root when it reaches its outcome or
 its next update, and a stale context in the fill phase drops its remaining
 fills. The ``stale`` output carries the flags to ``pst_adupd``.

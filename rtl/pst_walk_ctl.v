@@ -221,7 +221,6 @@ module pst_walk_ctl (
   reg [WCTX_W-1:0] rd_ctx_q;
   reg ad_v_q;
   reg [WCTX_W-1:0] ad_ctx_q;
-  reg eng_v_q;
   reg [WCTX_W-1:0] eng_ctx_q;
 
   // Phase decode
@@ -294,20 +293,10 @@ module pst_walk_ctl (
   );
 
   // Stage-2 lookups
-  wire [NUM_WALKERS-1:0] s2lk_grant;
-  wire s2lk_any;
-  assign s2lk_sel = walk_index(s2lk_grant);
-
-  pst_walk_arb #(
-      .N(NUM_WALKERS)
-  ) u_s2lk_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(ph_s2lk),
-      .accept(1'b1),
-      .grant(s2lk_grant),
-      .any(s2lk_any)
-  );
+  // Only the step engine sends a context to S2LK, one per cycle, and the
+  // context leaves in the next cycle, so at most one context is ever in S2LK
+  // and the lookup needs no arbiter.
+  assign s2lk_sel = walk_index(ph_s2lk);
 
   // Memory reads
   wire [NUM_WALKERS-1:0] rd_grant;
@@ -329,10 +318,12 @@ module pst_walk_ctl (
   );
 
   // Step engine slots
+  // The granted context spends exactly the next cycle in STEPPING, and that
+  // phase alone marks the engine's work. The arbiter's any output is left open.
   wire [NUM_WALKERS-1:0] eng_grant;
-  wire eng_any;
   wire [WCTX_W-1:0] eng_sel = walk_index(eng_grant);
 
+  /* verilator lint_off PINCONNECTEMPTY */
   pst_walk_arb #(
       .N(NUM_WALKERS)
   ) u_eng_arb (
@@ -341,8 +332,9 @@ module pst_walk_ctl (
       .req(ph_step),
       .accept(1'b1),
       .grant(eng_grant),
-      .any(eng_any)
+      .any()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Update hand-over
   wire [NUM_WALKERS-1:0] ad_grant;
@@ -409,43 +401,34 @@ module pst_walk_ctl (
   );
 
   // Walk-cache fills, with the broadcast match after the arbiters as above
+  // A context is never stale in the fill phase, because it enters only when
+  // neither its flag nor a match is set and it leaves on a match. Contexts
+  // enter one per cycle and send their S1WC fill in the first cycle, so that
+  // fill has at most one requester and no arbiter.
   reg [NUM_WALKERS-1:0] s1f_req;
   reg [NUM_WALKERS-1:0] s2wcf_req;
   reg [NUM_WALKERS-1:0] ntf_req;
 
   always @* begin
     for (ctx_fill = 0; ctx_fill < NUM_WALKERS; ctx_fill = ctx_fill + 1) begin
-      s1f_req[ctx_fill]   = ph_fill[ctx_fill] && !w_stale[ctx_fill] && w_s1f_v[ctx_fill];
-      s2wcf_req[ctx_fill] = ph_fill[ctx_fill] && !w_stale[ctx_fill] && (|w_s2wcf_v[ctx_fill]);
-      ntf_req[ctx_fill]   = ph_fill[ctx_fill] && !w_stale[ctx_fill] && (|w_s2r_fill[ctx_fill]);
+      s1f_req[ctx_fill]   = ph_fill[ctx_fill] && w_s1f_v[ctx_fill];
+      s2wcf_req[ctx_fill] = ph_fill[ctx_fill] && (|w_s2wcf_v[ctx_fill]);
+      ntf_req[ctx_fill]   = ph_fill[ctx_fill] && (|w_s2r_fill[ctx_fill]);
     end
   end
 
-  wire [NUM_WALKERS-1:0] s1f_grant;
   wire [NUM_WALKERS-1:0] s2wcf_grant;
   wire [NUM_WALKERS-1:0] ntf_grant;
-  wire s1f_any;
   wire s2wcf_any;
   wire ntf_any;
 
-  assign s1f_valid = s1f_any && !(|(s1f_grant & stale_hit));
+  assign s1f_valid = |(s1f_req & ~stale_hit);
   assign s2wcf_valid = s2wcf_any && !(|(s2wcf_grant & stale_hit));
   assign ntf_valid = ntf_any && !(|(ntf_grant & stale_hit));
 
-  assign s1f_sel = walk_index(s1f_grant);
+  assign s1f_sel = walk_index(s1f_req);
   assign s2wcf_sel = walk_index(s2wcf_grant);
   assign ntf_sel = walk_index(ntf_grant);
-
-  pst_walk_arb #(
-      .N(NUM_WALKERS)
-  ) u_s1f_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(s1f_req),
-      .accept(1'b1),
-      .grant(s1f_grant),
-      .any(s1f_any)
-  );
 
   pst_walk_arb #(
       .N(NUM_WALKERS)
@@ -519,6 +502,8 @@ module pst_walk_ctl (
   wire ad_withdraw = cancel_valid && ad_v_q && (ad_ctx_q == tmo_sel);
 
   // Lookup response owners
+  // A context waits in S1WAIT or S2WAIT until its own answer, so an answer
+  // always finds its owner waiting.
   wire s1_rsp_v = s1p_v[PWC_LAT-1];
   wire [WCTX_W-1:0] s1_rsp_ctx = s1p_ctx[(PWC_LAT-1)*WCTX_W+:WCTX_W];
   wire s2_rsp_v = s2p_v[PWC_LAT-1];
@@ -533,16 +518,13 @@ module pst_walk_ctl (
 
   always @* begin
     for (ctx_dec = 0; ctx_dec < NUM_WALKERS; ctx_dec = ctx_dec + 1) begin
-      s1_take_c[ctx_dec] = (w_phase[ctx_dec] == PH_S1WAIT) && s1_rsp_v &&
-          (s1_rsp_ctx == ctx_dec[WCTX_W-1:0]);
-      s2_take_c[ctx_dec] = (w_phase[ctx_dec] == PH_S2WAIT) && s2_rsp_v &&
-          (s2_rsp_ctx == ctx_dec[WCTX_W-1:0]);
+      s1_take_c[ctx_dec] = s1_rsp_v && (s1_rsp_ctx == ctx_dec[WCTX_W-1:0]);
+      s2_take_c[ctx_dec] = s2_rsp_v && (s2_rsp_ctx == ctx_dec[WCTX_W-1:0]);
       rd_take_c[ctx_dec] = ph_rdwait[ctx_dec] && rd_rsp_valid &&
           (rd_rsp_ctx == ctx_dec[WCTX_W-1:0]);
       ad_rsp_take_c[ctx_dec] = ph_adwait[ctx_dec] && ad_rsp_valid &&
           (ad_rsp_ctx == ctx_dec[WCTX_W-1:0]);
-      step_take_c[ctx_dec] = (w_phase[ctx_dec] == PH_STEPPING) && eng_v_q &&
-          (eng_ctx_q == ctx_dec[WCTX_W-1:0]);
+      step_take_c[ctx_dec] = (w_phase[ctx_dec] == PH_STEPPING);
     end
   end
 
@@ -597,10 +579,10 @@ module pst_walk_ctl (
               w_ras_v[ctx_ctl] <= 1'b0;
             end
           end
-          PH_S1LK: if (s1lk_grant[ctx_ctl]) w_phase[ctx_ctl] <= PH_S1WAIT;
-          PH_S1WAIT: if (s1_rsp_v && s1_rsp_ctx == ctx_ctl[WCTX_W-1:0]) w_phase[ctx_ctl] <= PH_STEP;
-          PH_S2LK: if (s2lk_grant[ctx_ctl]) w_phase[ctx_ctl] <= PH_S2WAIT;
-          PH_S2WAIT: if (s2_rsp_v && s2_rsp_ctx == ctx_ctl[WCTX_W-1:0]) w_phase[ctx_ctl] <= PH_STEP;
+          PH_S1LK:   if (s1lk_grant[ctx_ctl]) w_phase[ctx_ctl] <= PH_S1WAIT;
+          PH_S1WAIT: if (s1_take_c[ctx_ctl]) w_phase[ctx_ctl] <= PH_STEP;
+          PH_S2LK:   w_phase[ctx_ctl] <= PH_S2WAIT;
+          PH_S2WAIT: if (s2_take_c[ctx_ctl]) w_phase[ctx_ctl] <= PH_STEP;
           PH_RDREQ: begin
             if (tmo_onehot[ctx_ctl]) begin
               w_phase[ctx_ctl] <= PH_DONE;
@@ -617,28 +599,26 @@ module pst_walk_ctl (
               w_ras_v[ctx_ctl] <= 1'b1;
             end
           end
-          PH_STEP: if (eng_grant[ctx_ctl]) w_phase[ctx_ctl] <= PH_STEPPING;
+          PH_STEP:   if (eng_grant[ctx_ctl]) w_phase[ctx_ctl] <= PH_STEPPING;
           PH_STEPPING: begin
-            if (eng_v_q && eng_ctx_q == ctx_ctl[WCTX_W-1:0]) begin
-              if (nx_restart) begin
-                w_phase[ctx_ctl] <= PH_S1LK;
-                w_nocache[ctx_ctl] <= 1'b1;
-                w_ga_need[ctx_ctl] <= 4'd0;
-                w_dneed[ctx_ctl] <= 1'b0;
-                w_af_need[ctx_ctl] <= {NSLOT{1'b0}};
-                w_s2r_fill[ctx_ctl] <= {NSLOT{1'b0}};
-                w_s2wcf_v[ctx_ctl] <= {NSLOT{1'b0}};
-                w_s1f_v[ctx_ctl] <= 1'b0;
-              end else begin
-                w_phase[ctx_ctl] <= nx_phase;
-                w_ras_v[ctx_ctl] <= nx_ras_valid;
-                if (gd_we) w_ga_need[ctx_ctl][gd_idx] <= gd_aneed;
-                if (dneed_we) w_dneed[ctx_ctl] <= dneed_val;
-                if (af_we) w_af_need[ctx_ctl][af_idx] <= af_need;
-                if (s2r_we) w_s2r_fill[ctx_ctl][s2r_idx] <= s2r_fill;
-                if (s2wcf_we) w_s2wcf_v[ctx_ctl][s2wcf_idx] <= 1'b1;
-                if (s1f_we) w_s1f_v[ctx_ctl] <= 1'b1;
-              end
+            if (nx_restart) begin
+              w_phase[ctx_ctl] <= PH_S1LK;
+              w_nocache[ctx_ctl] <= 1'b1;
+              w_ga_need[ctx_ctl] <= 4'd0;
+              w_dneed[ctx_ctl] <= 1'b0;
+              w_af_need[ctx_ctl] <= {NSLOT{1'b0}};
+              w_s2r_fill[ctx_ctl] <= {NSLOT{1'b0}};
+              w_s2wcf_v[ctx_ctl] <= {NSLOT{1'b0}};
+              w_s1f_v[ctx_ctl] <= 1'b0;
+            end else begin
+              w_phase[ctx_ctl] <= nx_phase;
+              w_ras_v[ctx_ctl] <= nx_ras_valid;
+              if (gd_we) w_ga_need[ctx_ctl][gd_idx] <= gd_aneed;
+              if (dneed_we) w_dneed[ctx_ctl] <= dneed_val;
+              if (af_we) w_af_need[ctx_ctl][af_idx] <= af_need;
+              if (s2r_we) w_s2r_fill[ctx_ctl][s2r_idx] <= s2r_fill;
+              if (s2wcf_we) w_s2wcf_v[ctx_ctl][s2wcf_idx] <= 1'b1;
+              if (s1f_we) w_s1f_v[ctx_ctl] <= 1'b1;
             end
           end
           PH_ADREQ: begin
@@ -714,17 +694,15 @@ module pst_walk_ctl (
             end
           end
           PH_FILL: begin
-            if (w_stale[ctx_ctl] || stale_hit[ctx_ctl]) begin
+            w_s1f_v[ctx_ctl] <= 1'b0;
+            if (stale_hit[ctx_ctl]) begin
               w_phase[ctx_ctl] <= PH_IDLE;
-              w_s1f_v[ctx_ctl] <= 1'b0;
               w_s2wcf_v[ctx_ctl] <= {NSLOT{1'b0}};
               w_s2r_fill[ctx_ctl] <= {NSLOT{1'b0}};
             end else begin
-              if (s1f_grant[ctx_ctl]) w_s1f_v[ctx_ctl] <= 1'b0;
               if (s2wcf_grant[ctx_ctl]) w_s2wcf_v[ctx_ctl][s2wcf_slot] <= 1'b0;
               if (ntf_grant[ctx_ctl]) w_s2r_fill[ctx_ctl][ntf_slot] <= 1'b0;
-              if (!(w_s1f_v[ctx_ctl] && !s1f_grant[ctx_ctl]) &&
-                  !((w_s2wcf_v[ctx_ctl] & ~({{(NSLOT - 1) {1'b0}}, s2wcf_grant[ctx_ctl]} << s2wcf_slot)) !=
+              if (!((w_s2wcf_v[ctx_ctl] & ~({{(NSLOT - 1) {1'b0}}, s2wcf_grant[ctx_ctl]} << s2wcf_slot)) !=
                     {NSLOT{1'b0}}) &&
                   !((w_s2r_fill[ctx_ctl] & ~({{(NSLOT - 1) {1'b0}}, ntf_grant[ctx_ctl]} << ntf_slot)) !=
                     {NSLOT{1'b0}})) begin
@@ -732,7 +710,7 @@ module pst_walk_ctl (
               end
             end
           end
-          default: w_phase[ctx_ctl] <= PH_IDLE;
+          default:   w_phase[ctx_ctl] <= PH_IDLE;
         endcase
 
         // Mark stale walks
@@ -743,8 +721,7 @@ module pst_walk_ctl (
         end else if (ph_idle[ctx_ctl] || (ph_adreq[ctx_ctl] && w_stale[ctx_ctl]) ||
                      (ph_done[ctx_ctl] && w_stale[ctx_ctl] && !rec_error[ctx_ctl]) ||
                      (w_phase[ctx_ctl] == PH_ADWAIT && ad_rsp_valid &&
-                      ad_rsp_ctx == ctx_ctl[WCTX_W-1:0] && ad_rsp_status == AD_ST_ABORTED) ||
-                     (ph_fill[ctx_ctl] && w_stale[ctx_ctl])) begin
+                      ad_rsp_ctx == ctx_ctl[WCTX_W-1:0] && ad_rsp_status == AD_ST_ABORTED)) begin
           w_stale[ctx_ctl] <= 1'b0;
         end
       end
@@ -767,7 +744,6 @@ module pst_walk_ctl (
       rd_ctx_q <= {WCTX_W{1'b0}};
       ad_v_q <= 1'b0;
       ad_ctx_q <= {WCTX_W{1'b0}};
-      eng_v_q <= 1'b0;
       eng_ctx_q <= {WCTX_W{1'b0}};
     end else begin
       walk_en <= 1'b1;
@@ -775,7 +751,7 @@ module pst_walk_ctl (
       // Issue walk-cache lookups and track their answers
       s1lk_v_q <= s1lk_any;
       s1lk_ctx_q <= s1lk_sel;
-      s2lk_v_q <= s2lk_any;
+      s2lk_v_q <= |ph_s2lk;
       s2lk_ctx_q <= s2lk_sel;
       s1p_v <= {s1p_v[PWC_LAT-2:0], s1lk_v_q};
       s1p_ctx <= {s1p_ctx[(PWC_LAT-1)*WCTX_W-1:0], s1lk_ctx_q};
@@ -799,7 +775,6 @@ module pst_walk_ctl (
       end
 
       // Grant the step engine
-      eng_v_q   <= eng_any;
       eng_ctx_q <= eng_sel;
     end
   end
