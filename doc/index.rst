@@ -38,3 +38,5 @@ Penstemon-TLB documentation
      - Test plan, cover points and coverage results
    * - ``synthesis.rst``
      - Synthesis, timing and layout
+   * - ``known_issues.rst``
+     - Check results, CI time and known issues

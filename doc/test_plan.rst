@@ -602,8 +602,8 @@ Every file is above the 90% aim. The lowest expression figure is that of
 ``rtl/pst_walk_ctl.v`` (94.7%). Of its 17 unhit points, 2 need a walk of over
 1,048,575 cycles, 8 need a read and an update answer for one context in one
 cycle, 1 is reached only at eight walkers by a case the two-walker build
-cannot make, and 6 lie in logic that no input reaches (see the README known
-issues).
+cannot make, and 6 lie in logic that no input reaches (see the Known issues page,
+Design).
 
 All 65 cover points were hit, ``c_old_fill_gate`` among them (27 times).
 

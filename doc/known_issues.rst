@@ -1,0 +1,263 @@
+Known issues and check results
+==============================
+
+This page lists the results of the checks that ``make ci`` and the flows
+outside CI run on this tree, and every failing test, missed target, unbuilt
+feature and known weakness, with its reason.
+
+Check results
+-------------
+
+The figures below are from one run of ``.ci/run`` on a clean clone with an
+empty HOME unless the row names another command.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 50 25
+
+   * - check
+     - result
+     - command
+   * - lint, both builds
+     - clean (waivers with reasons)
+     - ``make lint``
+   * - tests
+     - 161 tests, all pass; ``dv/known_failures.txt`` is empty
+     - ``make test``
+   * - elaboration, both builds
+     - no latch, loop, undriven or multiply driven net, and no register without asynchronous reset outside ``rtl/reset_waivers.txt``
+     - ``make elab``
+   * - proofs
+     - ``formal/sdn`` (shootdown, abc pdr), ``formal/nostale`` (no stale fill, abc pdr), ``formal/walk`` (exactly-once return, bounded at depth 23), ``formal/xbar`` (delivery, credits, fairness, return order and records, unbounded) and ``formal/mshr`` (ownership unbounded, single answers bounded at 30 and 24 cycles) pass
+     - ``make formal``
+   * - line, branch and expression coverage of the RTL
+     - 99.7 % lines, 99.0 % branches, 98.3 % expressions (every file above 90 %, the least ``pst_walk_ctl.v`` with 94.7 %), 65 of 65 cover points hit
+     - ``make coverage``
+   * - mutation table, 30 deliberate test bugs
+     - 28 killed, row 16 proved equivalent by ``dv/eqy/row16.eqy`` and row 28 by ``dv/eqy/row28.sby``
+     - ``make mutants``
+   * - CI wall time, eight cores
+     - 27.6 minutes (1,653 s), 202.8 processor-minutes: test 1,498 s (123.8), mutants 1,653 s (67.5), formal 501 s (7.5), elab 279 s (3.2), lint 77 s (0.7), coverage 9 s
+     - ``.ci/run``
+   * - CI wall time, two cores
+     - not measured for this tree; at the 202.8 processor-minutes above it is estimated at about 100 minutes (an earlier tree's whole two-core run took 72.7 minutes for 144.5 processor-minutes)
+     - ``.ci/run``
+   * - slow-corner timing, unplaced, every unit at layout size
+     - every unit meets the 222 ps margin; the least is ``pst_pwc`` with 226.7 ps
+     - ``syn/synth.sh <unit>``, see ``doc/synthesis.rst``
+   * - layout, unit by unit at reduced sizes
+     - ``sdn``, ``axi``, ``csr``, ``xbar``, ``ras``, ``adupd`` and ``pwc`` pass at both corners (table below); ``walk`` did not finish, ``itlb``, ``l1tlb`` and ``l2slice`` have no layout
+     - ``syn/pnr.sh <unit>`` (``make pnr``)
+   * - reset of the netlist from X in Icarus
+     - passes, 2,665 checks on the two-core netlist (645,170 cells), and fails on a copy with one flop's reset removed
+     - ``make netlist-reset`` (outside CI)
+   * - two-core smoke test on the netlist
+     - passes, with the same summary as on the RTL; the C++ compile was run by hand with the script's command
+     - ``make netlist-test`` (outside CI)
+   * - registers without asynchronous reset
+     - 192 registers, each waived with its reason in ``rtl/reset_waivers.txt``; none holds control state
+     - ``make elab``
+   * - protocol models
+     - the slice configurations of the fill-slot change give their expected result; the whole set was not rerun
+     - ``make model`` (outside CI)
+
+Known issues
+------------
+
+Each line is a failing test, a missed target, an unbuilt feature or a known
+weakness, with its reason.
+
+Failing tests: none. ``dv/known_failures.txt`` is empty.
+
+Timing, synthesis and layout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``make synth`` of the full-size design has not finished. With one module per
+  kind of unit it was stopped after 95 minutes while mapping ``pst_pwc`` (17 of
+  the modules done), so no full-size cell count, slack, TNS or list of paths
+  between units exists. The paths between units are covered only by the port
+  budgets of the unit runs (``doc/synthesis.rst``, Port budgets).
+- ``pst_pwc`` meets the 222 ps margin by 4.7 ps only (226.7 ps, ``syn/synth.sh
+  pwc``), on the path from the broadcast descriptor into the NTLB records.
+- The S1WC lookup stage still selects an entry, reads it through a 64-way
+  multiplexer, checks its parity and clears it in one cycle.
+- The walk caches were made smaller by 13 % of mapped cells (194,530 to
+  169,363), not more, because the per-entry compares dominate.
+- Module sharing in ``syn/synth.sh`` relies on a slang option that the
+  frontend marks experimental.
+- The full-size figures of ``pst_csr`` and ``pst_ras`` come from a flow command
+  given in ``doc/synthesis.rst``, not from a make target. The full-size
+  crossbar has not been timed, so the slice-to-crossbar notice budget is
+  checked on the two-core, two-slice netlists.
+- The walker's worst path (303.1 ps) runs from port to port through the
+  timeout arbiter, so its margin rests on the 600 ps port budgets on both
+  sides.
+- The ITLB's slack moved between synthesis runs of nearly the same RTL
+  (428.8 ps and 504.6 ps). The cause was not investigated.
+- Unit timing is on unplaced netlists, without wire delay or buffering.
+- ``walk`` has no finished layout (miss after two attempts). At
+  ``NUM_WALKERS=2`` it reached global routing with 40,318 cells, 161.4 ps of
+  setup and 5.1 ps of hold slack and no violation; detailed routing was
+  stopped once for lack of memory while two other units routed and once for
+  time.
+- ``itlb`` (8 entries) was stopped for time during synthesis, and ``l1tlb`` (8
+  entries, one port) and ``l2slice`` have not been laid out. The reduced slice
+  (54,957 cells) stays above the 40,000-cell guide, because its own level
+  and its eight way checks do not shrink with the MSHR count, and only six
+  4 KiB ways have been tested.
+- The DTLB is laid out with one lookup port, because two ports take it to
+  56,751 cells even at eight entries.
+- The hold slack at the fast corner is under 3 ps in every unit layout (0.3
+  ps in ``adupd`` and 0.4 ps in ``ras``, both from an input port), because the
+  flow repairs hold to 5 ps and routing takes most of it.
+- ``syn/pnr.sh`` waits for free memory before a unit's detailed route, sized
+  by an estimate of 1.5 GB and 0.3 GB per thousand cells; two units that
+  start routing at once can still exceed it.
+- The walk-cache filled bit and the crossbar's reset gate were added after
+  their layouts and were not synthesized. The filled bit adds one gate after
+  the parity check, whose paths had at least 287.3 ps of slack unplaced.
+- The port delays of the unit layouts are taken from one flop's clock pin,
+  so the neighbour's clock insertion delay is assumed equal to the unit's own
+  and skew between flops is left to the 50 ps uncertainty.
+- The netlist checks ran on the netlist of the RTL before the last three
+  RTL changes. The pass of ``make netlist-test`` is not one clean run of the
+  target: its Verilator step came from the script's earlier gcc form and the
+  clang compile was run by hand with the command the script now runs.
+- ``make netlist-test`` has not been shown to fail: a netlist copy with one
+  PA bit inverted did not finish its full recompile in the time given.
+- ``make netlist-test`` runs only the 10-lookup two-core smoke test, without
+  the L1 and no-stale checkers or the fault injectors, from random two-state
+  flop values. It needs clang, because gcc needs about 9 GB for some of the
+  generated files, and takes about an hour on a shared machine.
+- ``make netlist-reset`` needs 6.0 GB, and cannot find a flop without reset
+  whose next value is already known while reset is held, nor an X masked
+  further down.
+- The reset waivers are argued from the RTL and backed by runs from all-zero,
+  all-one and random start values, not proven. The check reads the layout
+  build only, and it trusts a flop with an asynchronous load as reset.
+- Yosys warns of multiple drivers on the module-level loop integers
+  ``lvl_idx`` and ``sel_idx`` of ``pst_pwc_store`` and ``ctx_dec`` of
+  ``pst_walk_ctl``. They drive only loop counters.
+
+Design
+~~~~~~
+
+- The answer-time bound is loose (about 12.3 million cycles for a data
+  lookup in ``top_bound_stress``), because the L1 terms replace the crossbar
+  hold time by ``T_L2``, so the monitor catches a lost or starved lookup, not
+  a slow one. The L1 terms are derived from the RTL, not proven.
+- The ``9 * T_L2`` allowance per invalidation and corrupt entry of a data
+  lookup (design review row 32) is derived from the RTL and measured in one
+  unit test (``l1tlb_dtlb_free_round``), not proven, and no top-level test
+  comes near the widened bound.
+- ``rtl/pst_walk_ctl.v`` holds logic that no input reaches: the S2LK wait
+  branch, the engine check in the stepping phase, the stale terms of the
+  fill phase and the S1WC-fill arbiter, which never has two requesters.
+- The walker's held-update and update-timeout paths are reached only in the
+  walker unit tests, through a testbench stall, because ``pst_adupd`` never
+  holds back a context that the walker offers.
+- ``err_irq`` falls at the third clock edge after an ``IRQ_STATUS`` write that
+  clears the last enabled class, one edge after an ``IRQ_ENABLE`` write would
+  move it, because the clear reaches the status one cycle later. The
+  specification states this.
+- A read already in the memory port's two-entry address queue is not
+  withdrawn by the walk timeout. It holds an AXI ID until its late response,
+  as the specification states.
+- A cold nested walk always makes all 24 reads, because stage-2 results reach
+  the walk caches only in the fill phase.
+- Guest invalidations of one VMID and PCID every 150 cycles keep restarting
+  cold nested walks, so lookups of that context make almost no progress. The
+  specification allows this, since each restart adds one walk time.
+- Parked L2 misses replay one at a time, so a full park queue drains at one
+  miss per four cycles.
+- A fill that is ready in a broadcast cycle leaves that S0 slot empty, so at
+  most one lookup slot is lost per broadcast cycle.
+- A miss that arrives after its MSHR's first walk result walks again instead
+  of merging, and the same page can then be held in two 4 KiB ways. The L1's
+  same-class join can also send two requests for one page from one TLB.
+- In the DTLB, while no miss-queue entry is spare beyond the waiting
+  replays, a new miss that cannot join becomes a replay and pays at least two
+  more cycles. A miss that reaches stage 2 in the fill cycle of its page
+  replays, and after a fault or error pays a second miss-queue round trip.
+- A walk-cache lookup issued with a descriptor that clears that structure
+  answers a miss, and a walk-cache fill in a cycle with a lookup or such a
+  descriptor skips the duplicate check, so two copies of an entry can exist
+  (capacity only).
+- When a descriptor matches the walker's granted context in the grant cycle,
+  no result or fill of that kind leaves in that cycle.
+- Parity detects single-bit flips. Two flips in one word go undetected.
+- An acknowledgment from an agent before the last descriptor of a batch (a
+  breach of the unit contract) hangs that batch in ``pst_sdn``. The checker
+  ``pst_sdn_sva`` flags it.
+
+Verification
+~~~~~~~~~~~~
+
+- CI is estimated at about 100 minutes on two cores (not measured), close to
+  the 120-minute limit. Its processor time rose from 131 to 202.8 minutes,
+  mostly because the L1 checkers are now bound at the top level (the
+  full-size top-level build took 1,402 s against about 330 s), and because
+  the crossbar checker ``pst_xbar_once_sva`` makes the crossbar unit tests
+  about 20 times slower. Binding the L1 checkers in the two-core top-level
+  build only would recover most of it.
+- The L1 checkers now run in every top-level test, and the incremental form
+  of their duplicate check ran in the L1 unit tests and in CI only.
+- The answer-time monitor counts every invalidation and every L1 flip since
+  reset (ITLB flips included) for the ``9 * T_L2`` term too, so it
+  over-counts.
+- ``top2_spec_timeout_restart`` depends on this walker's speed (about 180
+  cycles of margin each way), and ``top2_spec_ras_sdn`` bounds the error
+  counters only from above in its invalidation rounds, because the
+  specification lets the event be raised or not.
+- The crossbar proofs vary only a few bits of each key, ID and record, the
+  MSHR answer properties are bounded at 30 and 24 cycles, and MSHR progress
+  within the Answer time bound is not proved. A failing MSHR property ends
+  as ERROR without a trace in ``make formal``, and the crossbar return proof
+  took 832 s on a loaded machine against the 1,200 s limit per proof file.
+- The expression points of ``rtl/pst_walk_ctl.v`` that no test reaches need a
+  walk of over 1,048,575 cycles (2 points) or a read and an update answer for
+  one context in one cycle (8 points), or lie in the logic that no input
+  reaches (6 points).
+- The netlist checks, the layouts and ``make synth`` are outside CI, so a
+  change can pass CI and break them.
+- In the CI test run the full-size top-level build counts cover points only,
+  so its tests add nothing to the line, branch and expression figures, which
+  come from the unit testbenches and the two-core top-level build.
+- The verdicts of coverage-instrumented and plain builds were compared on 14
+  unit tests and one mutant only.
+- Expression coverage is reported per file but is not a pass condition, and
+  plain continuous assignments are measured only with toggle coverage
+  (``PST_COVERAGE_TOGGLE=1``), which CI does not run.
+- Mutation row 28 is proved equivalent by a SymbiYosys miter at two cores and
+  two slices only; at full size the induction did not finish in 31 minutes.
+- A mutation row whose line is deleted while an identical line remains is
+  applied to that other line, and a row whose text is gone does not fail
+  ``make mutants``.
+- The exactly-once proof of the walker (``formal/walk``) is bounded at depth 23
+  with one slice and two MSHR IDs, and its answer bound is not proved. The
+  checker ``pst_walk_once_sva`` uses an end allowance of 24 cycles that the
+  specification does not state, and it runs only in the walker unit tests.
+- The no-stale-fill proof (``formal/nostale``) has abstract walker, slice,
+  crossbar and L1 agents with restricted tag and page bits. Its checker
+  ``pst_nostale_sva`` runs in every top-level test, but a planted stale fill is
+  caught only by ``top_old_fill_gate`` and ``top_sdn_ctx_switch``.
+- The reference model keeps the older, looser TIMEOUT rules (an elapsed
+  walk limit or a configured stall is enough) for tests that declare slow
+  memory (``top_axi_stall``, ``top_bound_stress``, ``top_env``), because the
+  specification gives no bound on a walk's length with prompt memory. It ties
+  errors to memory events from a window before acceptance that the
+  specification does not state.
+- The answer-time monitor counts every invalidation and every L1 flip since
+  reset, not only those that act on the lookup. At a walk limit of 1,000
+  cycles every walk of ``top_bound_stress`` ends in ``TIMEOUT``, so successful
+  walks under that stress are covered by ``top_bound_stress_b`` only.
+- The Murphi models are small (one context, two pages, one or two filters
+  and MSHRs, no faults or updates; the park model has one MSHR, two park
+  slots and no invalidations), and ``make model`` was not run in full after
+  the park and fill-slot changes. ``doc/models.rst`` lists what they leave out.
+- Three AXI memory models exist (``dv/tb/pst_tb_axi_mem.sv`` for the top level,
+  and one each in the walker and the memory-port unit testbenches).
+
+Later work, not built: five-level guest paging, 16 KiB and 64 KiB host
+granules, stage-2 dirty logging, sequential-miss prefetch, per-VMID L2
+partitioning and walk cancellation on a pipeline flush.
