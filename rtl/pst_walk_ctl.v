@@ -293,9 +293,9 @@ module pst_walk_ctl (
   );
 
   // Stage-2 lookups
-  // Only the step engine sends a context to S2LK, one per cycle, and the
-  // context leaves in the next cycle, so at most one context is ever in S2LK
-  // and the lookup needs no arbiter.
+  // At most one context is ever in S2LK, because only the step engine sends a
+  // context there, one per cycle, and it leaves in the next cycle. The lookup
+  // therefore needs no arbiter.
   assign s2lk_sel = walk_index(ph_s2lk);
 
   // Memory reads
@@ -401,10 +401,10 @@ module pst_walk_ctl (
   );
 
   // Walk-cache fills, with the broadcast match after the arbiters as above
-  // A context is never stale in the fill phase, because it enters only when
-  // neither its flag nor a match is set and it leaves on a match. Contexts
-  // enter one per cycle and send their S1WC fill in the first cycle, so that
-  // fill has at most one requester and no arbiter.
+  // A context in the fill phase is never stale. It enters only when neither
+  // its flag nor a match is set, and it leaves on a match. Contexts enter one
+  // per cycle and send their S1WC fill in their first fill cycle, which leaves
+  // that fill a single requester and no arbiter.
   reg [NUM_WALKERS-1:0] s1f_req;
   reg [NUM_WALKERS-1:0] s2wcf_req;
   reg [NUM_WALKERS-1:0] ntf_req;
