@@ -64,7 +64,10 @@ build_one() {
   local tbdir=$1 top=$2 params=$3
   local obj gparams="" extra=() start slot try rc
   obj=$(objdir "$tbdir" "$top" "$params")
-  [ "$params" != "-" ] && gparams=$(echo "$params" | tr ',' '\n' | sed 's/^/-G/' | tr '\n' ' ')
+  # Give each parameter as a define too (NUM_CORES=2 as PST_TB_NUM_CORES_2), so that a
+  # testbench can bind a checker in one build only
+  [ "$params" != "-" ] && gparams=$(echo "$params" | tr ',' '\n' |
+    sed 's/^\(.*\)=\(.*\)$/-G\1=\2 +define+PST_TB_\1_\2/' | tr '\n' ' ')
   if [ "$coverage" = 1 ]; then
     extra=(--coverage-line --coverage-user --coverage-expr)
     [ "${PST_COVERAGE_TOGGLE:-0}" = 1 ] && extra+=(--coverage-toggle)

@@ -3,7 +3,7 @@
 +incdir+dv/top
 -y rtl
 -f rtl/pst_full.f
-dv/sva/pst_l1tlb_sva.sv
++incdir+dv/sva
 dv/tb/pst_tb_pkg.sv
 dv/tb/pst_tb_axi_mem.sv
 dv/sva/pst_top_sva.sv

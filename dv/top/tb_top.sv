@@ -953,3 +953,9 @@ module tb_top;
     pst_tests::finish_test();
   end
 endmodule
+
+// Bind the L1 checkers in the two-core build only. At full size they make
+// the compile about four times longer, and the L1 unit tests run them too.
+`ifdef PST_TB_NUM_CORES_2
+`include "pst_l1tlb_sva.sv"
+`endif
