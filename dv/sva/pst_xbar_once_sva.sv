@@ -53,24 +53,33 @@ module pst_xbar_once_sva (
     if (NUM_SLICES > 1) for (int i = 0; i < PN_W; i++) slice_of[i%HASH_W] ^= vpn[i];
   endfunction
 
+  function automatic int next_slot(input int slot);
+    next_slot = (slot == SLOTS) ? 0 : slot + 1;
+  endfunction
+
+  // Hash each taken request once
+  logic [HASH_W-1:0] req_slice[NUM_TLBS];
+
+  always_comb begin
+    for (int t = 0; t < NUM_TLBS; t++) begin
+      req_slice[t] = slice_of(l1_mreq[t*MREQ_W+MREQ_VPN_LSB+:PN_W]);
+    end
+  end
+
   // Requests taken for each slice in this cycle
   logic [NUM_SLICES-1:0] taken;
   logic [NUM_SLICES-1:0] taken_twice;
   logic [SREQ_W-1:0] taken_req[NUM_SLICES];
 
   always_comb begin
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      taken[s] = 1'b0;
-      taken_twice[s] = 1'b0;
-      taken_req[s] = '0;
-      for (int t = 0; t < NUM_TLBS; t++) begin
-        if (l1_mreq_valid[t] && l1_mreq_ready[t] && slice_of(
-                l1_mreq[t*MREQ_W+MREQ_VPN_LSB+:PN_W]
-            ) == s) begin
-          taken_twice[s] = taken_twice[s] || taken[s];
-          taken[s] = 1'b1;
-          taken_req[s] = {t[TLB_ID_W-1:0], l1_mreq[t*MREQ_W+:MREQ_W]};
-        end
+    taken = '0;
+    taken_twice = '0;
+    for (int s = 0; s < NUM_SLICES; s++) taken_req[s] = '0;
+    for (int t = 0; t < NUM_TLBS; t++) begin
+      if (l1_mreq_valid[t] && l1_mreq_ready[t]) begin
+        taken_twice[req_slice[t]] = taken_twice[req_slice[t]] || taken[req_slice[t]];
+        taken[req_slice[t]] = 1'b1;
+        taken_req[req_slice[t]] = {t[TLB_ID_W-1:0], l1_mreq[t*MREQ_W+:MREQ_W]};
       end
     end
   end
@@ -87,15 +96,18 @@ module pst_xbar_once_sva (
     for (int s = 0; s < NUM_SLICES; s++) taken_req_q[s] <= taken_req[s];
   end
 
-  // Returns waiting in each slice's slots, oldest first
+  // Returns waiting in each slice's slots, in a ring from head_q. Each slot
+  // keeps the cycle of its announcement, so only the head is aged.
   logic [TLB_ID_W-1:0] q_dest[NUM_SLICES][SLOTS+1];
   logic [MQ_ID_W-1:0] q_mqid[NUM_SLICES][SLOTS+1];
-  logic [31:0] q_age[NUM_SLICES][SLOTS+1];
-  int q_count[NUM_SLICES];
-  logic [NUM_SLICES-1:0] rec_due_q;
-  int rec_pos_q[NUM_SLICES];
+  longint q_stamp[NUM_SLICES][SLOTS+1];
   logic q_ok[NUM_SLICES][SLOTS+1];
   logic [RREC_W-1:0] q_rec[NUM_SLICES][SLOTS+1];
+  int head_q[NUM_SLICES];
+  int q_count[NUM_SLICES];
+  logic [NUM_SLICES-1:0] rec_due_q;
+  int rec_slot_q[NUM_SLICES];
+  longint cycle_q;
 
   // Fill due at each TLB in the next cycle
   logic [NUM_TLBS-1:0] due_q;
@@ -108,73 +120,77 @@ module pst_xbar_once_sva (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int s = 0; s < NUM_SLICES; s++) begin
-        q_count[s]   <= 0;
-        rec_pos_q[s] <= 0;
+        head_q[s] <= 0;
+        q_count[s] <= 0;
+        rec_slot_q[s] <= 0;
       end
       rec_due_q <= '0;
+      cycle_q <= 0;
       due_q <= '0;
       unmatched_q <= '0;
       late_q <= '0;
     end else begin : b_track
       logic [NUM_SLICES-1:0] popped;
+      int head[NUM_SLICES];
       int count[NUM_SLICES];
       popped = '0;
       unmatched_q <= '0;
       late_q <= '0;
       due_q <= '0;
-      for (int s = 0; s < NUM_SLICES; s++) count[s] = q_count[s];
+      cycle_q <= cycle_q + 1;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        head[s]  = head_q[s];
+        count[s] = q_count[s];
+      end
 
       // Match every notice with the head of one slice
-      for (int t = 0; t < NUM_TLBS; t++) begin
-        if (notice_valid[t]) begin : b_notice
-          bit found;
-          found = 1'b0;
-          for (int s = 0; s < NUM_SLICES; s++) begin
-            if (!found && !popped[s] && count[s] > 0 && q_dest[s][0] == t &&
-                q_mqid[s][0] == notice_mqid[t*MQ_ID_W+:MQ_ID_W]) begin
-              found = 1'b1;
-              popped[s] = 1'b1;
-              due_q[t] <= 1'b1;
-              due_mqid_q[t] <= q_mqid[s][0];
-              due_ok_q[t] <= (rec_due_q[s] && rec_pos_q[s] == 0) ? ret_valid[s] : q_ok[s][0];
-              due_rec_q[t] <= (rec_due_q[s] && rec_pos_q[s] == 0) ? ret_rec[s*RREC_W+:RREC_W] :
-                  q_rec[s][0];
+      if (notice_valid != '0) begin
+        for (int t = 0; t < NUM_TLBS; t++) begin
+          if (notice_valid[t]) begin : b_notice
+            bit found;
+            found = 1'b0;
+            for (int s = 0; s < NUM_SLICES; s++) begin
+              if (!found && !popped[s] && count[s] > 0 && q_dest[s][head[s]] == t &&
+                  q_mqid[s][head[s]] == notice_mqid[t*MQ_ID_W+:MQ_ID_W]) begin
+                found = 1'b1;
+                popped[s] = 1'b1;
+                due_q[t] <= 1'b1;
+                due_mqid_q[t] <= q_mqid[s][head[s]];
+                due_ok_q[t] <= (rec_due_q[s] && rec_slot_q[s] == head[s]) ? ret_valid[s] :
+                    q_ok[s][head[s]];
+                due_rec_q[t] <= (rec_due_q[s] && rec_slot_q[s] == head[s]) ?
+                    ret_rec[s*RREC_W+:RREC_W] : q_rec[s][head[s]];
+              end
             end
+            if (!found) unmatched_q[t] <= 1'b1;
           end
-          if (!found) unmatched_q[t] <= 1'b1;
         end
       end
 
-      // Pop, age and push, and keep the record of the previous announcement
+      // Pop, store the record of the previous announcement, check the oldest and push
       for (int s = 0; s < NUM_SLICES; s++) begin
-        int base;
-        base = popped[s] ? 1 : 0;
-        for (int k = 0; k < SLOTS; k++) begin
-          if (k + base < SLOTS + 1) begin
-            q_dest[s][k] <= q_dest[s][k+base];
-            q_mqid[s][k] <= q_mqid[s][k+base];
-            q_age[s][k]  <= q_age[s][k+base] + 1;
-            if (!(rec_due_q[s] && rec_pos_q[s] == k + base)) begin
-              q_ok[s][k]  <= q_ok[s][k+base];
-              q_rec[s][k] <= q_rec[s][k+base];
-            end else begin
-              q_ok[s][k]  <= ret_valid[s];
-              q_rec[s][k] <= ret_rec[s*RREC_W+:RREC_W];
-            end
-          end
+        if (rec_due_q[s]) begin
+          q_ok[s][rec_slot_q[s]]  <= ret_valid[s];
+          q_rec[s][rec_slot_q[s]] <= ret_rec[s*RREC_W+:RREC_W];
         end
-        count[s] = count[s] - base;
-        for (int k = 0; k < count[s]; k++) begin
-          if (q_age[s][k+base] + 1 >= RET_BOUND) late_q[s] <= 1'b1;
+        if (popped[s]) begin
+          head[s]  = next_slot(head[s]);
+          count[s] = count[s] - 1;
         end
-        rec_due_q[s] <= ret_pre_valid[s];
-        rec_pos_q[s] <= count[s];
-        if (ret_pre_valid[s] && count[s] < SLOTS + 1) begin
-          q_dest[s][count[s]] <= ret_pre_dest[s*TLB_ID_W+:TLB_ID_W];
-          q_mqid[s][count[s]] <= ret_pre_mqid[s*MQ_ID_W+:MQ_ID_W];
-          q_age[s][count[s]]  <= 0;
+        if (count[s] > 0 && cycle_q - q_stamp[s][head[s]] >= RET_BOUND) late_q[s] <= 1'b1;
+        rec_due_q[s] <= 1'b0;
+        if (ret_pre_valid[s] && count[s] < SLOTS + 1) begin : b_push
+          int tail;
+          tail = head[s] + count[s];
+          if (tail > SLOTS) tail = tail - (SLOTS + 1);
+          q_dest[s][tail] <= ret_pre_dest[s*TLB_ID_W+:TLB_ID_W];
+          q_mqid[s][tail] <= ret_pre_mqid[s*MQ_ID_W+:MQ_ID_W];
+          q_stamp[s][tail] <= cycle_q;
+          rec_due_q[s] <= 1'b1;
+          rec_slot_q[s] <= tail;
           count[s] = count[s] + 1;
         end
+        head_q[s]  <= head[s];
         q_count[s] <= count[s];
       end
     end
