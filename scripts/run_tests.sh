@@ -69,10 +69,10 @@ build_one() {
   [ "$params" != "-" ] && gparams=$(echo "$params" | tr ',' '\n' |
     sed 's/^\(.*\)=\(.*\)$/-G\1=\2 +define+PST_TB_\1_\2/' | tr '\n' ' ')
   if [ "$coverage" = 1 ]; then
-    extra=(--coverage-line --coverage-user --coverage-expr)
+    extra=(--coverage-line --coverage-user --coverage-expr dv/coverage.vlt)
     [ "${PST_COVERAGE_TOGGLE:-0}" = 1 ] && extra+=(--coverage-toggle)
     [ -n "${PST_COVERAGE_POINTS_ONLY:-}" ] && echo "$tbdir $top $params" |
-      grep -qE "$PST_COVERAGE_POINTS_ONLY" && extra=(--coverage-user)
+      grep -qE "$PST_COVERAGE_POINTS_ONLY" && extra=(--coverage-user dv/coverage.vlt)
     grep -qE 'pst_full\.f|pst_top\.v' "$tbdir/tb.f" && extra+=("$cover_file")
   fi
   slot=$(take_slot)
