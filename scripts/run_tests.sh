@@ -62,7 +62,7 @@ take_slot() {
 # Build one testbench configuration
 build_one() {
   local tbdir=$1 top=$2 params=$3
-  local obj gparams="" extra=() start slot try rc
+  local obj gparams="" extra=() start slot try rc cpu TIMEFORMAT="%U %S"
   obj=$(objdir "$tbdir" "$top" "$params")
   # Give each parameter as a define too (NUM_CORES=2 as PST_TB_NUM_CORES_2), so that a
   # testbench can bind a checker in one build only
@@ -82,10 +82,10 @@ build_one() {
     [ "$try" = 2 ] && rm -rf "$obj"
     # Optimize the per-cycle code only: the run-once code of a coverage build (its point
     # tables) takes gcc twenty times longer at -O1 than at the default -O0
-    verilator --binary --timing --assert -j 3 -O1 -Wno-fatal -Wno-lint -Wno-style \
+    { time verilator --binary --timing --assert -j 3 -O1 -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique "${extra[@]}" \
       -MAKEFLAGS OPT_FAST=-O1 --top-module "$top" $gparams \
-      -f "$tbdir/tb.f" -Mdir "$obj" -o sim >"$obj.build.log" 2>&1
+      -f "$tbdir/tb.f" -Mdir "$obj" -o sim >"$obj.build.log" 2>&1; } 2>"$obj.cpu"
     rc=$?
     [ $rc -eq 0 ] && break
     # Retry once after the compiler was killed for memory
@@ -95,7 +95,8 @@ build_one() {
   rmdir "$build/.slot$slot"
   if [ $rc -eq 0 ]; then
     echo ok >"$obj.built"
-    echo "   built $tbdir $top ($params) in $(($(date +%s) - start)) s"
+    cpu=$(awk '{printf "%.0f", $1 + $2}' "$obj.cpu")
+    echo "   built $tbdir $top ($params) in $(($(date +%s) - start)) s, $cpu processor-s"
   else
     echo fail >"$obj.built"
     echo "build failed: $tbdir $top ($params), log $obj.build.log"
@@ -105,7 +106,7 @@ build_one() {
 # Run one test and record its outcome
 run_one() {
   local name=$1 tbdir=$2 top=$3 params=$4 plusargs=$5
-  local obj log pa="" rc cov=() start
+  local obj log pa="" rc cov=() start TIMEFORMAT="%U %S"
   obj=$(objdir "$tbdir" "$top" "$params")
   log="$build/$name.log"
   rm -f "$build/cov/$name.dat"
@@ -113,7 +114,8 @@ run_one() {
   start=$(date +%s)
   if [ "$(cat "$obj.built" 2>/dev/null)" = ok ]; then
     [ "$plusargs" != "-" ] && pa=$(echo "$plusargs" | tr ',' ' ')
-    timeout 1800 "$obj/sim" +verilator+rand+reset+2 +verilator+seed+1 $pa "${cov[@]}" >"$log" 2>&1
+    { time timeout 1800 "$obj/sim" +verilator+rand+reset+2 +verilator+seed+1 $pa "${cov[@]}" \
+      >"$log" 2>&1; } 2>"$log.cpu"
     rc=$?
   else
     echo "build failed" >"$log"
@@ -126,7 +128,8 @@ run_one() {
   else
     echo fail >"$log.result"
   fi
-  echo "done $name ($(cat "$log.result"), $(($(date +%s) - start)) s)"
+  echo "done $name ($(cat "$log.result"), $(($(date +%s) - start)) s," \
+    "$(awk '{printf "%.1f", $1 + $2}' "$log.cpu" 2>/dev/null || echo 0) processor-s)"
 }
 # Let every job build, so no job waits idle for a slot
 build_slots=$jobs
