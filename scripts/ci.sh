@@ -27,8 +27,8 @@ run_target() {
 
 # Start the tests first, as the top-level builds are the longest path
 echo "== CI with $jobs jobs"
-# The full-size top-level build counts cover points only: with line and expression coverage
-# it takes about 30 processor-minutes to compile, against 8, and the two-core top-level
+# The full-size top-level build counts cover points only, because line and expression
+# points for eight cores take several times longer to compile, and the two-core top-level
 # build and the unit testbenches instrument the same RTL.
 run_target test env PST_COVERAGE=1 PST_COVERAGE_POINTS_ONLY='^dv/top tb_top -$' \
   PST_TEST_DIR="$test_dir" make -s test &

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Builds and runs every test listed in the tests.txt files under dv/.
 # Usage: scripts/run_tests.sh [filter]; PST_TEST_DIR sets the work folder, PST_JOBS the job count,
-# PST_COVERAGE=1 builds with line, branch, expression and cover-point coverage,
+# PST_COVERAGE=1 builds with line, branch and expression coverage of the RTL and cover points,
 # PST_COVERAGE_TOGGLE=1 adds toggle coverage, and PST_COVERAGE_POINTS_ONLY names builds
 # ("tbdir top params", an extended regular expression) that count cover points only
 set -u
