@@ -54,6 +54,17 @@ module pst_tb_axi_mem (
   int ready_percent = 70;
   bit addr_hold = 0;
 
+  // Knobs of the unit testbenches. At their defaults they draw no random number, so a
+  // testbench that leaves them alone sees the same traffic for the same seed.
+  bit ar_hold = 0;
+  bit aw_hold = 0;
+  int long_percent = 0;
+  int long_latency = 300;
+  int response_percent = 100;
+  int lose_exclusive = 0;
+  int exclusive_stall[bit [44:0]];
+  bit [1:0] write_poison[bit [44:0]];
+
   // Statistics
   longint cycle = 0;
   int reads = 0;
@@ -61,6 +72,9 @@ module pst_tb_axi_mem (
   int outstanding = 0;
   int max_outstanding = 0;
   int protocol_errors = 0;
+  int exclusive_writes = 0;
+  int exclusive_fails = 0;
+  int out_of_order = 0;
 
   bit rd_busy[16];
   bit wr_busy[16];
@@ -70,13 +84,31 @@ module pst_tb_axi_mem (
   bit [15:0] wstrb_q[$];
   req_t wr_q[$];
 
-  function automatic int latency();
-    if (fixed_latency > 0) return fixed_latency;
-    return min_latency + int'($urandom % (max_latency - min_latency + 1));
-  endfunction
-
   function automatic bit chance(int percent);
     return int'($urandom % 100) < percent;
+  endfunction
+
+  function automatic int latency();
+    int base;
+    if (fixed_latency > 0) return fixed_latency;
+    base = min_latency + int'($urandom % (max_latency - min_latency + 1));
+    if (long_percent > 0 && chance(long_percent))
+      return long_latency + int'($urandom % (long_latency + 1));
+    return base;
+  endfunction
+
+  // Present a due response, or now and then leave the channel idle
+  function automatic bit respond();
+    return response_percent >= 100 || chance(response_percent);
+  endfunction
+
+  // Word access for the testbench
+  function automatic bit [63:0] read_word(bit [47:0] pa);
+    return mem.peek(pa);
+  endfunction
+
+  function automatic void write_word(bit [47:0] pa, bit [63:0] value);
+    mem.poke(pa, value, FMT_NONE);
   endfunction
 
   function void proto(string msg);
@@ -146,6 +178,10 @@ module pst_tb_axi_mem (
           req.due += mem.stall[araddr[47:3]];
           mem.log_event(EVENT_STALL, araddr[47:3]);
         end
+        if (arlock && exclusive_stall.exists(araddr[47:3])) begin
+          req.due += exclusive_stall[araddr[47:3]];
+          mem.log_event(EVENT_STALL, araddr[47:3]);
+        end
         rd_q.push_back(req);
         reads++;
         outstanding++;
@@ -156,8 +192,9 @@ module pst_tb_axi_mem (
       r_free = !rvalid || rready;
       if (rvalid && rready) outstanding--;
       if (r_free) begin
-        idx = pick(rd_q);
+        idx = respond() ? pick(rd_q) : -1;
         if (idx >= 0) begin
+          if (idx != 0) out_of_order++;
           req = rd_q[idx];
           rd_q.delete(idx);
           resp = mem.axi_read(req.id, req.addr, req.excl, value);
@@ -203,19 +240,33 @@ module pst_tb_axi_mem (
       // Write response, memory updated when the response is chosen
       b_free = !bvalid || bready;
       if (b_free) begin
-        idx = pick(wr_q);
+        idx = respond() ? pick(wr_q) : -1;
         if (idx >= 0) begin
           req = wr_q[idx];
           wr_q.delete(idx);
-          resp = mem.axi_write(req.id, req.addr, req.excl, req.data);
+
+          // Refuse a write-poisoned word without touching it
+          if (write_poison.exists(req.addr[47:3])) begin
+            resp = write_poison[req.addr[47:3]];
+            mem.resv_valid[req.id] = 0;
+            mem.log_event(EVENT_BUS_ERROR, req.addr[47:3]);
+          end else begin
+            if (req.excl && lose_exclusive > 0) begin
+              lose_exclusive--;
+              mem.resv_valid[req.id] = 0;
+            end
+            resp = mem.axi_write(req.id, req.addr, req.excl, req.data);
+          end
+          if (req.excl && resp == AXI_EXOKAY) exclusive_writes++;
+          if (req.excl && resp == AXI_OKAY) exclusive_fails++;
           bvalid <= 1;
           bid <= req.id;
           bresp <= resp;
         end else bvalid <= 0;
       end
 
-      arready <= chance(ready_percent) && !addr_hold;
-      awready <= chance(ready_percent) && !addr_hold;
+      arready <= chance(ready_percent) && !addr_hold && !ar_hold;
+      awready <= chance(ready_percent) && !addr_hold && !aw_hold;
       wready  <= chance(ready_percent);
     end
   end

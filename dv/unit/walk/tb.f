@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/tb
 +incdir+dv/unit/walk
 rtl/pst_walk_arb.v
 rtl/pst_walk_chk.v
@@ -14,6 +15,7 @@ dv/sva/pst_walk_sva.sv
 dv/sva/pst_walk_once_sva.sv
 dv/sva/pst_axi_sva.sv
 dv/sva/pst_adupd_sva.sv
+dv/tb/pst_tb_pkg.sv
+dv/tb/pst_tb_axi_mem.sv
 dv/unit/walk/walk_tb_pkg.sv
-dv/unit/walk/walk_tb_mem.sv
 dv/unit/walk/tb_walk.sv

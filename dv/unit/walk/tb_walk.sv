@@ -321,7 +321,7 @@ module tb_walk;
       .m_axi_bready(bready)
   );
 
-  walk_tb_mem u_mem (
+  pst_tb_axi_mem u_mem (
       .clk(clk),
       .rst_n(rst_n),
       .arid(arid),
@@ -342,6 +342,7 @@ module tb_walk;
       .awaddr(awaddr),
       .awlen(awlen),
       .awsize(awsize),
+      .awburst(awburst),
       .awlock(awlock),
       .awvalid(awvalid),
       .awready(awready),
@@ -714,9 +715,18 @@ module tb_walk;
 
   function automatic int snap_diff();
     int n = 0;
-    foreach (mem[a]) if (!snap.exists(a) || snap[a] != mem[a]) n++;
+    foreach (store.words[a]) if (!snap.exists(a) || snap[a] != store.words[a]) n++;
     return n;
   endfunction
+
+  // Give the memory model the table store and 60-cycle reads without back-pressure
+  initial begin
+    open_store();
+    u_mem.mem = store;
+    u_mem.min_latency = 60;
+    u_mem.max_latency = 60;
+    u_mem.ready_percent = 100;
+  end
 
   // Attribute encodings
   localparam bit [63:0] HL_RWXU = 64'h63c;  // R W X U, WB, AF
@@ -767,7 +777,7 @@ module tb_walk;
     build_contexts();
     run_test(test_name);
     drain();
-    if (u_mem.errors != 0) errors += u_mem.errors;
+    errors += store.errors + u_mem.protocol_errors;
     if (outstanding() != 0) fail("walks never returned");
     if (ack_count != batch_count)
       fail($sformatf("%0d acknowledgments for %0d batches", ack_count, batch_count));

@@ -2,42 +2,23 @@
 
 package walk_tb_pkg;
 
-  // Memory image, one 64-bit word per 8-byte address
-  bit [63:0] mem[bit [44:0]];
-  bit poison[bit [44:0]];
-  bit poison_excl[bit [44:0]];
-  bit [47:0] resv_addr[16];
-  bit resv_v[16];
+  // Table memory, shared with the AXI memory model
+  pst_tb_pkg::pst_mem store;
 
-  // Memory behaviour knobs
-  int lat_min = 60;
-  int lat_max = 60;
-  int ar_stall_pct = 0;
-  bit ar_block = 0;
-  bit aw_block = 0;
-  int excl_fail_count = 0;
-  bit no_excl = 0;
-  bit [47:0] hold_addr = 48'hffff_ffff_fff8;
-  int hold_cycles = 0;
-  bit hold_excl_only = 0;
-
-  // Memory statistics
-  int excl_writes = 0;
-  int excl_fails = 0;
-  int reads = 0;
-
-  // Read and write a descriptor
-  function automatic bit [63:0] mrd(bit [47:0] addr);
-    if (mem.exists(addr[47:3])) return mem[addr[47:3]];
-    return 64'd0;
+  function automatic void open_store();
+    if (store == null) store = new();
   endfunction
 
-  // A write by another agent also breaks every reservation on the word
-  function automatic void mwr(bit [47:0] addr, bit [63:0] data);
-    mem[addr[47:3]] = data;
-    for (int i = 0; i < 16; i++) begin
-      if (resv_v[i] && resv_addr[i][47:3] == addr[47:3]) resv_v[i] = 0;
-    end
+  // Read and write a descriptor; a write by another agent also breaks every reservation on the word
+  function automatic bit [63:0] mrd(bit [47:0] addr);
+    open_store();
+    return store.peek(addr);
+  endfunction
+
+  function automatic void mwr(bit [47:0] addr, bit [63:0] data,
+                              int format = pst_tb_pkg::FMT_NONE);
+    open_store();
+    store.poke(addr, data, format);
   endfunction
 
   // Page allocators
@@ -136,7 +117,7 @@ package walk_tb_pkg;
         if (!d[0] || !d[1]) begin
           bit [35:0] n = alloc_pa();
           d = {16'd0, n, 12'd0} | H_TABLE;
-          mwr(a, d);
+          mwr(a, d, pst_tb_pkg::FMT_HOST);
         end
         tbl = d[47:12];
       end
@@ -145,7 +126,7 @@ package walk_tb_pkg;
         bit [63:0] d = {16'd0, out & ~size_mask(size), 12'd0} | attr | 64'h1;
         if (leaf == 3) d[1] = 1'b1;
         else d[1] = 1'b0;
-        mwr(a, d);
+        mwr(a, d, pst_tb_pkg::FMT_HOST);
       end
     endfunction
     static function automatic bit [47:0] hleaf_addr(bit [35:0] root, bit [35:0] page);
@@ -182,7 +163,7 @@ package walk_tb_pkg;
       return ipa;
     endfunction
     static function automatic void gwr(bit [35:0] tbl_ipa, bit [8:0] index, bit [63:0] d);
-      mwr({ipa_to_pa(tbl_ipa), index, 3'b000}, d);
+      mwr({ipa_to_pa(tbl_ipa), index, 3'b000}, d, pst_tb_pkg::FMT_GUEST);
     endfunction
     static function automatic bit [63:0] grd(bit [35:0] tbl_ipa, bit [8:0] index);
       return mrd({ipa_to_pa(tbl_ipa), index, 3'b000});

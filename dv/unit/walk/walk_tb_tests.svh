@@ -114,7 +114,7 @@ endfunction
 task automatic single(ctx_t c, bit [35:0] vpn, int acc, bit user, int want_cause = -1,
                       int expect_err = 0);
   ref_t r = ref_walk(c.mode, c.s1root, c.s2root, vpn, acc, user);
-  snap = mem;
+  snap = store.words;
   if (want_cause >= 0 && !(r.status == 1 && r.cause == want_cause[3:0]))
     fail($sformatf(
          "test setup: vpn %h gives status %0d cause %0d, wanted cause %0d",
@@ -420,10 +420,10 @@ task automatic t_updates();
   begin
     ref_t r = ref_walk(1, c.s1root, c.s2root, va, 2, 0);
     if (r.nupd != 10) fail($sformatf("update setup lists %0d updates, expected 10", r.nupd));
-    count0 = excl_writes;
+    count0 = u_mem.exclusive_writes;
     single(c, va, 2, 0);
-    if (excl_writes - count0 != 10)
-      fail($sformatf("%0d exclusive writes, expected 10", excl_writes - count0));
+    if (u_mem.exclusive_writes - count0 != 10)
+      fail($sformatf("%0d exclusive writes, expected 10", u_mem.exclusive_writes - count0));
     if (ref_walk(1, c.s1root, c.s2root, va, 2, 0).nupd != 0) fail("bits left clear");
   end
 
@@ -431,20 +431,20 @@ task automatic t_updates();
   c.s1root = alloc_gtable();
   va = new_va(0);
   void'(map_nested_at(c, va, 0, 0, 64'h7, 64'h21c));
-  excl_fail_count = 3;
-  count0 = excl_fails;
+  u_mem.lose_exclusive = 3;
+  count0 = u_mem.exclusive_fails;
   single(c, va, 1, 0);
-  if (excl_fails - count0 != 3) fail("lost pairs were not retried");
+  if (u_mem.exclusive_fails - count0 != 3) fail("lost pairs were not retried");
 
   $display("updates: retries exhausted");
   c.s1root = alloc_gtable();
   va = new_va(0);
   void'(map_nested_at(c, va, 0, 0, 64'h7, 64'h21c));
   csr_retry_limit = 2;
-  excl_fail_count = 1000;
+  u_mem.lose_exclusive = 1000;
   count0 = ras_count;
   single(c, va, 1, 0, -1, 10);
-  excl_fail_count = 0;
+  u_mem.lose_exclusive = 0;
   csr_retry_limit = 16;
   if (ras_count != count0 + 1 || last_ras[RASE_CLASS_LSB+:RAS_CLASS_W] != RAS_UPDATE)
     fail("no update event for exhausted retries");
@@ -453,10 +453,10 @@ task automatic t_updates();
   c.s1root = alloc_gtable();
   va = new_va(0);
   void'(map_nested_at(c, va, 0, 0, 64'h7, 64'h21c));
-  no_excl = 1;
+  store.no_excl = 1;
   count0  = ras_count;
   single(c, va, 1, 0, -1, 11);
-  no_excl = 0;
+  store.no_excl = 0;
   if (ras_count != count0 + 1 || last_ras[RASE_CLASS_LSB+:RAS_CLASS_W] != RAS_UPDATE)
     fail("no update event for missing exclusive support");
   g_tbl_flags  = 64'h27;
@@ -496,11 +496,11 @@ task automatic t_edit();
   while (!grd(tbl1, idx(va, 1)) [5]) @(posedge clk);
   edited = mrd(leaf) & ~64'h1;
   mwr(leaf, edited);
-  w0 = excl_writes;
+  w0 = u_mem.exclusive_writes;
   drain();
   if (last_rec[RREC_STATUS_LSB+:STATUS_W] != STATUS_FAULT) fail("edited walk did not fault");
   if (mrd(leaf) != edited) fail("the faulting attempt wrote the leaf");
-  if (excl_writes - w0 > 1) fail("exclusive writes after the changed descriptor");
+  if (u_mem.exclusive_writes - w0 > 1) fail("exclusive writes after the changed descriptor");
   for (int l = 0; l < 3; l++) begin
     bit [35:0] t = gtable_of(c.s1root, va, l);
     if (!grd(t, idx(va, l)) [5]) fail($sformatf("A bit of level %0d lost", l));
@@ -540,13 +540,13 @@ task automatic t_poison();
   void'(map_nested_at(nctx, va, 0, 0, GL_ALL, HL_S2));
   tbl = gtable_of(nctx.s1root, va, 2);
   a = {ipa_to_pa(tbl), idx(va, 2), 3'b000};
-  poison[a[47:3]] = 1;
+  store.poison[a[47:3]] = AXI_SLVERR;
   fills = fill_count;
   single(nctx, va, 1, 0, -1, 8);
   if (fill_count != fills) fail("a poisoned walk filled a walk cache");
   if (last_ras[RASE_CLASS_LSB+:RAS_CLASS_W] != RAS_POISON || last_ras[RASE_ADDR_LSB+:PA_W] != a)
     fail($sformatf("poison event %h", last_ras));
-  poison.delete(a[47:3]);
+  store.poison.delete(a[47:3]);
 
   $display("poison: exclusive read of an update");
   c = nctx;
@@ -555,11 +555,11 @@ task automatic t_poison();
   void'(map_nested_at(c, va, 0, 0, GL_ALL & ~64'h20, HL_S2));
   tbl = gtable_of(c.s1root, va, 3);
   a = {ipa_to_pa(tbl), idx(va, 3), 3'b000};
-  poison_excl[a[47:3]] = 1;
+  store.xpoison[a[47:3]] = AXI_SLVERR;
   single(c, va, 1, 0, -1, 8);
   if (last_ras[RASE_CLASS_LSB+:RAS_CLASS_W] != RAS_POISON || last_ras[RASE_ADDR_LSB+:PA_W] != a)
     fail($sformatf("exclusive poison event %h", last_ras));
-  poison_excl.delete(a[47:3]);
+  store.xpoison.delete(a[47:3]);
 endtask
 
 // Walk timeout on a read and on an update
@@ -576,8 +576,7 @@ task automatic t_timeout();
   void'(map_nested_at(nctx, va, 0, 0, GL_ALL, HL_S2));
   tbl = gtable_of(nctx.s1root, va, 1);
   a = {ipa_to_pa(tbl), idx(va, 1), 3'b000};
-  hold_addr = a;
-  hold_cycles = 3000;
+  store.stall[a[47:3]] = 3000;
   cancels = cancel_count;
   t0 = cycle;
   issue(nctx, va, 1, 0, -1, 9);
@@ -588,7 +587,7 @@ task automatic t_timeout();
       last_ras[RASE_ADDR_LSB+:PA_W] != {va, 12'd0})
     fail($sformatf("timeout event %h", last_ras));
   repeat (3200) @(posedge clk);
-  hold_addr = 48'hffff_ffff_fff8;
+  store.stall.delete();
   $display("timeout: a later walk of the same context is clean");
   csr_walk_timeout = 20'd65536;
   for (int k = 0; k < 8; k++) issue(nctx, va, 1, 0);
@@ -599,16 +598,14 @@ task automatic t_timeout();
   va = new_va(0);
   void'(map_nested_at(nctx, va, 0, 0, GL_ALL & ~64'h20, HL_S2));
   tbl = gtable_of(nctx.s1root, va, 3);
-  hold_addr = {ipa_to_pa(tbl), idx(va, 3), 3'b000};
-  hold_excl_only = 1;
+  a = {ipa_to_pa(tbl), idx(va, 3), 3'b000};
+  u_mem.exclusive_stall[a[47:3]] = 3000;
   cancels = cancel_count;
   issue(nctx, va, 1, 0, -1, 9);
   drain();
   if (cancel_count != cancels + 1) fail("no cancel for the timed-out update");
   repeat (3200) @(posedge clk);
-  hold_addr = 48'hffff_ffff_fff8;
-  hold_excl_only = 0;
-  hold_cycles = 0;
+  u_mem.exclusive_stall.delete();
   csr_walk_timeout = 20'd65536;
   issue(nctx, va, 1, 0);
   drain();
@@ -715,10 +712,10 @@ task automatic t_s2ipa_s1wc();
       p = mapped_page(c, va, gs);
       if (ref_walk(1, c.s1root, c.s2root, p, 1, 0).status != 0) fail("s2ipa setup");
       single(c, p, 1, 0);
-      r0 = reads;
+      r0 = u_mem.reads;
       single(c, p, 1, 0);
-      if (gs == 0 && reads - r0 > 2)
-        fail($sformatf("second walk read %0d descriptors", reads - r0));
+      if (gs == 0 && u_mem.reads - r0 > 2)
+        fail($sformatf("second walk read %0d descriptors", u_mem.reads - r0));
       tbl = gtable_of(c.s1root, va, l);
       a   = hleaf_addr(c.s2root, tbl);
       mwr(a, 64'd0);
@@ -735,9 +732,9 @@ task automatic t_random(int count);
   int sizes[$];
   int modes[$];
   $display("random: %0d walks", count);
-  lat_min = 20;
-  lat_max = 100;
-  ar_stall_pct = 20;
+  u_mem.min_latency = 20;
+  u_mem.max_latency = 100;
+  u_mem.ready_percent = 80;
   for (int k = 0; k < 48; k++) begin
     int m = $urandom_range(0, 2);
     int s = $urandom_range(0, 2);
@@ -770,9 +767,9 @@ task automatic t_random(int count);
     if ($urandom_range(0, 3) == 0) @(posedge clk);
   end
   drain();
-  lat_min = 60;
-  lat_max = 60;
-  ar_stall_pct = 0;
+  u_mem.min_latency = 60;
+  u_mem.max_latency = 60;
+  u_mem.ready_percent = 100;
 endtask
 
 // Nested walk rate with 60-cycle memory and warm walk caches
@@ -1030,7 +1027,7 @@ task automatic t_port_timeout();
   use_nested();
   for (int k = 0; k < Walks; k++) vas.push_back(map_nested(0, 0, GL_ALL, HL_S2));
   csr_walk_timeout = Limit;
-  ar_block = 1;
+  u_mem.ar_hold = 1;
   cancels = cancel_count;
   events = ras_count;
   rd_withdrawn = 0;
@@ -1055,8 +1052,8 @@ task automatic t_port_timeout();
   rsps0 = rd_rsp_seen;
   $display("port_timeout: ARREADY released with %0d IDs reserved", busy_ids);
   if (busy_ids == 0) fail("no ID reserved by an orphaned read");
-  ar_block = 0;
-  repeat (lat_max + 40) @(posedge clk);
+  u_mem.ar_hold = 0;
+  repeat (u_mem.max_latency + 40) @(posedge clk);
   if (r_beats - beats0 != busy_ids)
     fail($sformatf("%0d late beats for %0d reserved IDs", r_beats - beats0, busy_ids));
   if (rd_rsp_seen != rsps0) fail("a late read beat reached the walker");
@@ -1073,10 +1070,10 @@ task automatic t_port_timeout();
   vas.delete();
   for (int k = 0; k < NUM_WALKERS; k++) vas.push_back(map_nested(0, 0, GL_ALL & ~64'h20, HL_S2));
   csr_walk_timeout = UpdateLimit;
-  aw_block = 1;
+  u_mem.aw_hold = 1;
   cancels = cancel_count;
   events = ras_count;
-  writes0 = excl_writes;
+  writes0 = u_mem.exclusive_writes;
   t0 = cycle;
   foreach (vas[k]) issue(nctx, vas[k], 1, 0, k % NUM_SLICES, 9);
   drain();
@@ -1086,7 +1083,7 @@ task automatic t_port_timeout();
     fail($sformatf("walks took %0d cycles", cycle - t0));
   if (cancel_count - cancels != NUM_WALKERS) fail("not every waiting update was cancelled");
   if (ras_count - events != NUM_WALKERS) fail("not one error event per timed-out walk");
-  if (excl_writes != writes0) fail("an exclusive write completed while AWREADY was low");
+  if (u_mem.exclusive_writes != writes0) fail("an exclusive write completed while AWREADY was low");
   if (!awvalid) fail("no write address left on the bus");
 
   repeat (Limit) @(posedge clk);
@@ -1095,21 +1092,21 @@ task automatic t_port_timeout();
   rsps0 = xwr_rsp_seen;
   $display("port_timeout: AWREADY released with %0d IDs reserved", busy_ids);
   if (busy_ids != 1) fail($sformatf("%0d IDs reserved, expected the one written", busy_ids));
-  aw_block = 0;
-  repeat (lat_max + 40) @(posedge clk);
+  u_mem.aw_hold = 0;
+  repeat (u_mem.max_latency + 40) @(posedge clk);
   if (b_beats - beats0 != 1) fail($sformatf("%0d late write responses", b_beats - beats0));
   if (xwr_rsp_seen != rsps0) fail("a late write response reached the update engine");
   if (u_axi.axi_id_busy != 0) fail("IDs still reserved after the late response");
 
   $display("port_timeout: later walks of the same contexts set their bits");
   csr_walk_timeout = 20'd65536;
-  writes0 = excl_writes;
+  writes0 = u_mem.exclusive_writes;
   foreach (vas[k]) issue(nctx, vas[k], 1, 0, k % NUM_SLICES);
   drain();
-  if (excl_writes - writes0 != NUM_WALKERS - 1)
+  if (u_mem.exclusive_writes - writes0 != NUM_WALKERS - 1)
     fail($sformatf(
          "%0d exclusive writes after the release, expected %0d",
-         excl_writes - writes0,
+         u_mem.exclusive_writes - writes0,
          NUM_WALKERS - 1
          ));
 endtask
@@ -1143,8 +1140,8 @@ task automatic t_update_stall();
 
   $display("update_stall: %0d walks that set A, D and AF, read and update hand-overs stalled",
            Walks);
-  lat_min = 10;
-  lat_max = 40;
+  u_mem.min_latency = 10;
+  u_mem.max_latency = 40;
   rd_stall_pct = 40;
   ad_stall_pct = 60;
   g_tbl_flags = 64'h7;
@@ -1185,8 +1182,8 @@ task automatic t_update_stall();
   end
   rd_stall_pct = 0;
   ad_stall_pct = 0;
-  lat_min = 60;
-  lat_max = 60;
+  u_mem.min_latency = 60;
+  u_mem.max_latency = 60;
 
   $display("update_stall: update hand-over blocked, %0d host walks, limit %0d", Blocked, Limit);
   vas.delete();
@@ -1195,7 +1192,7 @@ task automatic t_update_stall();
   ad_block = 1;
   cancels = cancel_count;
   events = ras_count;
-  writes0 = excl_writes;
+  writes0 = u_mem.exclusive_writes;
   ad_withdrawn = 0;
   foreach (vas[k]) issue(hctx, vas[k], 1, 0, k % NUM_SLICES, CAUSE_TIMEOUT);
   drain();
@@ -1207,7 +1204,7 @@ task automatic t_update_stall();
   if (ad_withdrawn == 0) fail("no held update was withdrawn");
   if (cancel_count - cancels != ad_withdrawn)
     fail("a cancel was raised for a walk with nothing at the update engine or memory port");
-  if (excl_writes != writes0) fail("an exclusive write was made while the hand-over was blocked");
+  if (u_mem.exclusive_writes != writes0) fail("an exclusive write was made while the hand-over was blocked");
   foreach (vas[k])
     if (ref_walk(0, hctx.s1root, 0, vas[k], 1, 0).nupd != 1)
       fail($sformatf("access flag of vpn %h changed by a walk that timed out", vas[k]));
@@ -1295,8 +1292,8 @@ task automatic t_stale_ends();
   int stale0 = stale_seen;
 
   $display("stale_ends: %0d walks over %0d nested and %0d host pages", Walks, Nested, Host);
-  lat_min = 2;
-  lat_max = 12;
+  u_mem.min_latency = 2;
+  u_mem.max_latency = 12;
   use_nested();
   for (int k = 0; k < Nested + Host; k++) begin
     bit [35:0] va;
@@ -1345,8 +1342,8 @@ task automatic t_stale_ends();
   join
   aim_en = 0;
   check_ntlb_fills = 0;
-  lat_min = 60;
-  lat_max = 60;
+  u_mem.min_latency = 60;
+  u_mem.max_latency = 60;
   $display("stale_ends: %0d batches, %0d cycles with a stale walk, %0d results after a descriptor",
            batches, stale_seen - stale0, held_checks);
   if (ok_count - ok0 != Walks)
@@ -1361,6 +1358,7 @@ task automatic t_timeout_off();
   localparam int Hold = 20000;
   bit [35:0] va;
   bit [35:0] tbl;
+  bit [47:0] a;
   longint t0;
   int ok0;
   int events;
@@ -1370,8 +1368,8 @@ task automatic t_timeout_off();
   va = new_fault_va(0);
   void'(map_nested_at(nctx, va, 0, 0, GL_ALL, HL_S2));
   tbl = gtable_of(nctx.s1root, va, 2);
-  hold_addr = {ipa_to_pa(tbl), idx(va, 2), 3'b000};
-  hold_cycles = Hold;
+  a = {ipa_to_pa(tbl), idx(va, 2), 3'b000};
+  store.stall[a[47:3]] = Hold;
   csr_walk_timeout = 0;
   ok0 = ok_count;
   events = ras_count;
@@ -1382,8 +1380,7 @@ task automatic t_timeout_off();
   if (ok_count != ok0 + 1) fail("the walk did not translate");
   if (ras_count != events) fail("an error event was raised");
   if (cycle - t0 < Hold) fail("the held read was not held");
-  hold_addr = 48'hffff_ffff_fff8;
-  hold_cycles = 0;
+  store.stall.delete();
 
   csr_walk_timeout = 20'd65536;
 endtask
