@@ -179,7 +179,7 @@ module tb_axi;
       .m_axi_bready(bready)
   );
 
-  tb_axi_mem u_mem (
+  pst_tb_axi_mem u_mem (
       .clk(clk),
       .rst_n(rst_n),
       .arid(arid),
@@ -198,11 +198,15 @@ module tb_axi;
       .rready(rready),
       .awid(awid),
       .awaddr(awaddr),
+      .awlen(awlen),
+      .awsize(awsize),
+      .awburst(awburst),
       .awlock(awlock),
       .awvalid(awvalid),
       .awready(awready),
       .wdata(wdata),
       .wstrb(wstrb),
+      .wlast(wlast),
       .wvalid(wvalid),
       .wready(wready),
       .bid(bid),
@@ -210,6 +214,58 @@ module tb_axi;
       .bvalid(bvalid),
       .bready(bready)
   );
+
+  // Memory contents and behaviour per word
+  pst_tb_pkg::pst_mem store = new();
+
+  function automatic logic [63:0] init_value(logic [47:0] addr);
+    logic [63:0] x;
+    x = {16'h0, addr[47:3], 3'b0} * 64'h9E37_79B9_7F4A_7C15;
+    return x ^ (x >> 29);
+  endfunction
+
+  // Host-format words are told apart from guest-format words by one address bit
+  function automatic bit host_word(logic [47:0] addr);
+    return addr[4];
+  endfunction
+
+  function automatic logic [1:0] error_resp();
+    return $urandom_range(1) ? AXI_SLVERR : AXI_DECERR;
+  endfunction
+
+  // Fill the read and update regions and mark their error, refusal and contention words
+  task automatic build_memory();
+    logic [47:0] a;
+    logic [47:0] base;
+    for (int i = 0; i < 4096; i++) begin
+      a = 48'h0080_0000 + i * 8;
+      store.poke(a, init_value(a), pst_tb_pkg::FMT_NONE);
+      a[POISON_BIT] = 1'b1;
+      store.poison[a[47:3]] = error_resp();
+    end
+    for (int w = 0; w < 8 * 32 + 4; w++) begin
+      base = (w < 8 * 32) ? 48'h0010_0000 + (w / 32) * 48'h1000 + (w % 32) * 8 :
+          48'h0020_0000 + (w - 8 * 32) * 8;
+      for (int region = 0; region < 5; region++) begin
+        a = base;
+        case (region)
+          1: a[CONTEND_BIT] = 1'b1;
+          2: a[NOEXCL_BIT] = 1'b1;
+          3: a[POISON_BIT] = 1'b1;
+          4: a[WPOISON_BIT] = 1'b1;
+          default: ;
+        endcase
+        store.poke(a, init_value(a), host_word(a) ? pst_tb_pkg::FMT_HOST : pst_tb_pkg::FMT_GUEST);
+        case (region)
+          1: store.xbreak[a[47:3]] = 50;
+          2: store.xrefuse[a[47:3]] = 1'b1;
+          3: store.poison[a[47:3]] = error_resp();
+          4: u_mem.write_poison[a[47:3]] = error_resp();
+          default: ;
+        endcase
+      end
+    end
+  endtask
 
   // Run control
   int unsigned seed = 1;
@@ -667,7 +723,7 @@ module tb_axi;
           end else begin
             logic [63:0] v;
             c_addr[c] = pick_update_addr(c);
-            c_host[c] = $urandom_range(1);
+            c_host[c] = host_word(c_addr[c]);
             v = u_mem.read_word(c_addr[c]);
             c_expect[c] = v ^ (~ignore_mask(c_host[c]) & {$urandom(), $urandom()});
             if ($urandom_range(99) < 12) c_expect[c] ^= 64'd1 << $urandom_range(63);
@@ -753,7 +809,7 @@ module tb_axi;
         v = u_mem.read_word(a);
         if ($urandom_range(99) < 80) v ^= (64'd1 << GD_A) | (64'd1 << HD_AF);
         else v ^= 64'd1 << (12 + $urandom_range(30));
-        u_mem.agent_write(a, v);
+        u_mem.write_word(a, v);
       end
     end
   end
@@ -766,6 +822,13 @@ module tb_axi;
     void'($value$plusargs("stall=%d", stall_mode));
     void'($urandom(seed));
     retry_limit = 8'($urandom_range(3));
+    build_memory();
+    u_mem.mem = store;
+    u_mem.min_latency = 1;
+    u_mem.max_latency = 40;
+    u_mem.long_percent = 5;
+    u_mem.long_latency = 300;
+    u_mem.response_percent = 90;
     $display("tb_axi: seed %0d, %0d cycles, retry limit %0d", seed, run_cycles, retry_limit);
     rd_valid = 0;
     ad_valid = 0;
@@ -783,12 +846,12 @@ module tb_axi;
     if (stall_mode) begin
       $display("tb_axi: ARREADY and AWREADY held low at cycle %0d for %0d cycles", cycle,
                4 * stall_limit);
-      u_mem.block_ar = 1'b1;
-      u_mem.block_aw = 1'b1;
+      u_mem.ar_hold = 1'b1;
+      u_mem.aw_hold = 1'b1;
       repeat (4 * stall_limit) @(posedge clk);
       if (!arvalid) fail("no read address held on the bus during the stall");
-      u_mem.block_ar = 1'b0;
-      u_mem.block_aw = 1'b0;
+      u_mem.ar_hold = 1'b0;
+      u_mem.aw_hold = 1'b0;
       $display("tb_axi: released, %0d held reads withdrawn, %0d late beats discarded so far",
                n_rd_withdrawn, n_discard);
     end
@@ -831,7 +894,7 @@ module tb_axi;
              st_count[AD_ST_NO_EXCL], st_count[AD_ST_POISON], st_count[AD_ST_ABORTED]);
     $display(
         "tb_axi: retried pairs %0d, cancelled updates %0d, stale marks %0d, out-of-order beats %0d",
-        n_retry_pairs, n_ad_cancel, n_stale, u_mem.n_ooo);
+        n_retry_pairs, n_ad_cancel, n_stale, u_mem.out_of_order);
     $display("tb_axi: exclusive write errors %0d", n_wr_poison);
     $display("tb_axi: held reads withdrawn %0d, reads taken in their cancel cycle %0d",
              n_rd_withdrawn, n_rd_taken_cancelled);
@@ -844,9 +907,12 @@ module tb_axi;
     if (st_count[AD_ST_DONE] == 0 || st_count[AD_ST_CHANGED] == 0 || st_count[AD_ST_NO_EXCL] == 0 ||
         st_count[AD_ST_POISON] == 0 || st_count[AD_ST_ABORTED] == 0)
       fail("update outcomes not all exercised");
-    if (n_retry_pairs == 0 || u_mem.n_ooo == 0 || n_wr_poison == 0)
+    if (n_retry_pairs == 0 || u_mem.out_of_order == 0 || n_wr_poison == 0)
       fail("retries, reordering or write errors not exercised");
     if (st_count[AD_ST_RETRY] == 0) fail("retry exhaustion not exercised");
+    if (u_mem.protocol_errors != 0 || store.errors != 0)
+      fail($sformatf("%0d AXI protocol errors, %0d memory errors, first: %s",
+                     u_mem.protocol_errors, store.errors, store.first_error));
     $display("TEST PASSED");
     $finish;
   end
