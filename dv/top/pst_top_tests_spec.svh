@@ -1122,6 +1122,175 @@ static task automatic run_spec_test(string name, output bit found);
     "spec_irq_timing": test_spec_irq_timing();
     "spec_backpressure": test_spec_backpressure();
     "spec_ras_sdn": test_spec_ras_sdn();
+    "l2_fill_window": test_l2_fill_window();
     default: found = 0;
   endcase
+endtask
+
+// Second core's miss swept across the end of the first core's walk
+static bit window_on = 0;
+static longint window_cycle = 0;
+static bit [47:0] window_leaf = 0;
+static int window_leaf_reads = 0;
+static bit window_leaf_open = 0;
+static bit [3:0] window_leaf_id = 0;
+static longint window_leaf_data = 0;
+static int window_port[2];
+static longint window_accept[2];
+static longint window_answer[2];
+
+// Time the watched ports and the reads of one leaf descriptor, all on one cycle count
+static task automatic window_monitor();
+  while (window_on) begin
+    @(posedge clk);
+    window_cycle++;
+    if (m_axi_rvalid && m_axi_rready && window_leaf_open && m_axi_rid == window_leaf_id) begin
+      window_leaf_open = 0;
+      if (window_leaf_data == 0) window_leaf_data = window_cycle;
+    end
+    if (m_axi_arvalid && m_axi_arready && m_axi_araddr == window_leaf) begin
+      window_leaf_reads++;
+      window_leaf_open = 1;
+      window_leaf_id   = m_axi_arid;
+    end
+    for (int k = 0; k < 2; k++) begin
+      int p = window_port[k];
+      if (lk_req_valid[p] && lk_req_ready[p]) window_accept[k] = window_cycle;
+      if (lk_rsp_valid[p]) window_answer[k] = window_cycle;
+    end
+  end
+endtask
+
+static function automatic void window_arm(bit [47:0] leaf);
+  window_leaf = leaf;
+  window_leaf_reads = 0;
+  window_leaf_open = 0;
+  window_leaf_data = 0;
+  for (int k = 0; k < 2; k++) begin
+    window_accept[k] = 0;
+    window_answer[k] = 0;
+  end
+endfunction
+
+static function automatic void window_check(int seq, bit [47:0] va, bit [47:0] pa, string what);
+  rsp_t r;
+  if (!seq_rsp.exists(seq)) begin
+    fail($sformatf("%s: no response", what));
+    return;
+  end
+  r = seq_rsp[seq];
+  if (r.status != STATUS_OK || r.pa != pa || r.size != SIZE_4K)
+    fail($sformatf("%s: got %s, expected OK pa=%h size=%0d", what, rsp_str(r), pa, SIZE_4K));
+endfunction
+
+static task automatic test_l2_fill_window();
+  localparam int FirstOffset = -24;
+  localparam int LastOffset = 48;
+  localparam int Latency = 60;
+  ctx_t h = make_host(12'h3a);
+  bit [47:0] va_base = region(40);
+  bit [47:0] pa_base = new_pa_chunk();
+  int c1 = (NUM_CORES > 1) ? 1 : 0;
+  int page = 0;
+  int walk_time = -1;
+  int doubled[$];
+  int late[$];
+  int worst = 0;
+  longint limit;
+
+  // Map one 2 MiB table of fresh pages with AF set, so that no walk writes
+  for (int k = 0; k < 3 + LastOffset - FirstOffset + 1; k++)
+    map_va(h, va_base + 48'(k) * 48'h1000, 0, pa_base + 48'(k) * 48'h1000, SIZE_4K, SIZE_4K,
+           build.gattr(), build.hattr(1, 1, 1, 1, 0, MT_WB, 1));
+  set_ctx(0, h);
+  set_ctx(c1, h);
+  u_mem.fixed_latency = Latency;
+  u_mem.ready_percent = 100;
+  window_port[0] = 1;
+  window_port[1] = 3 * c1 + 1;
+  window_on = 1;
+  fork
+    window_monitor();
+  join_none
+
+  // Warm the walk caches on the table, then time two lone walks
+  $display("l2_fill_window: %0d-cycle reads, warming the walk caches", Latency);
+  expect_ok(1, va_base + 48'h10, 0, 0, "warm-up lookup");
+  page = 1;
+  for (int k = 0; k < 2; k++) begin
+    bit [47:0] va = va_base + 48'(page) * 48'h1000;
+    int s;
+    wait_idle();
+    repeat (20) @(posedge clk);
+    window_arm(build.host_slot(h.hroot, va, 3, 0));
+    @(negedge clk);
+    s = issue(1, va + 48'h10, 0, 0);
+    wait_seq(s);
+    window_check(s, va + 48'h10, pa_base + 48'(page) * 48'h1000 + 48'h10, "lone lookup");
+    $display("l2_fill_window: lone walk %0d: leaf data %0d cycles after acceptance, answer after %0d, %0d leaf reads",
+             k, window_leaf_data - window_accept[0], window_answer[0] - window_accept[0],
+             window_leaf_reads);
+    if (window_leaf_reads != 1 || window_leaf_data == 0)
+      fail($sformatf("lone walk %0d read its leaf %0d times", k, window_leaf_reads));
+    else if (walk_time >= 0 && walk_time != int'(window_leaf_data - window_accept[0]))
+      fail($sformatf("lone walks took %0d and %0d cycles to their leaf data", walk_time,
+                     window_leaf_data - window_accept[0]));
+    walk_time = int'(window_leaf_data - window_accept[0]);
+    page++;
+  end
+
+  // Sweep the second core's acceptance across the leaf data of the first core's walk
+  $display("l2_fill_window: second core accepted %0d to %0d cycles from the first walk's leaf data",
+           FirstOffset, LastOffset);
+  limit = bound_allowed(reg_timeout, 0, 0, bound_l1_flips);
+  for (int offset = FirstOffset; offset <= LastOffset; offset++) begin
+    bit [47:0] va = va_base + 48'(page) * 48'h1000;
+    bit [47:0] pa = pa_base + 48'(page) * 48'h1000;
+    longint second_at;
+    int s0, s1;
+    int seen;
+    wait_idle();
+    repeat (20) @(posedge clk);
+    window_arm(build.host_slot(h.hroot, va, 3, 0));
+
+    // Issue at a falling edge, so that the request is accepted two rising edges later
+    @(negedge clk);
+    s0 = issue(window_port[0], va + 48'h20, 0, 0);
+    while (window_accept[0] == 0) @(negedge clk);
+    second_at = window_accept[0] + walk_time + offset;
+    while (window_cycle < second_at - 2) @(negedge clk);
+    s1 = issue(window_port[1], va + 48'h30, 0, 0);
+    wait_seq(s0);
+    wait_seq(s1);
+    repeat (4) @(posedge clk);
+
+    // Check the answers, the walk count and the answer times
+    window_check(s0, va + 48'h20, pa + 48'h20, $sformatf("offset %0d, first core", offset));
+    window_check(s1, va + 48'h30, pa + 48'h30, $sformatf("offset %0d, second core", offset));
+    seen = (window_leaf_data == 0) ? 0 : int'(window_accept[1] - window_leaf_data);
+    $display("l2_fill_window: offset %0d: second core accepted %0d cycles from the leaf data, %0d leaf reads, answers after %0d and %0d cycles",
+             offset, seen, window_leaf_reads, window_answer[0] - window_accept[0],
+             window_answer[1] - window_accept[1]);
+    if (window_leaf_data == 0 || int'(window_leaf_data - window_accept[0]) != walk_time)
+      fail($sformatf("offset %0d: first walk took %0d cycles to its leaf data, not %0d", offset,
+                     window_leaf_data - window_accept[0], walk_time));
+    if (seen != offset)
+      fail($sformatf("offset %0d: second core accepted at offset %0d", offset, seen));
+    if (window_leaf_reads != 1) doubled.push_back(offset);
+    for (int k = 0; k < 2; k++) begin
+      int answer = int'(window_answer[k] - window_accept[k]);
+      if (answer > worst) worst = answer;
+      if (answer > limit) late.push_back(offset);
+    end
+    page++;
+  end
+  window_on = 0;
+  u_mem.fixed_latency = 0;
+  u_mem.ready_percent = 70;
+
+  $display("l2_fill_window: %0d offsets, %0d with more than one leaf read, worst answer %0d cycles, bound %0d",
+           LastOffset - FirstOffset + 1, doubled.size(), worst, limit);
+  if (doubled.size() > 0)
+    fail($sformatf("the leaf was read more than once at offsets %p", doubled));
+  if (late.size() > 0) fail($sformatf("answers past the bound at offsets %p", late));
 endtask
