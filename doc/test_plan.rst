@@ -57,6 +57,88 @@ Testbenches
      - ``tb_env``
      - Self-test of the top-level testbench models
 
+AXI4 memory model
+-----------------
+
+The top-level, walker and memory-port testbenches share one AXI4 memory model,
+``pst_tb_axi_mem`` (``dv/tb/pst_tb_axi_mem.sv``). Its words are held in a
+``pst_mem`` store (``dv/tb/pst_tb_mem.svh``) that the testbench creates and
+passes to the model, so the table builder, the tests and the model see the
+same memory. The store holds the exclusive monitor, with one reservation per
+AXI ID, and the per-word marks for poison, refused and broken exclusives and
+held reads. It flags any write by the block that changes more than the A, D or
+access-flag bit of a table word, and the model counts every read or write that
+is not a single 8-byte beat, reuses a busy ID or has the wrong strobes in
+``protocol_errors``. Read data is taken from the store when the beat is
+presented, and a write is made when its response is chosen.
+
+You can change the variables below at any time in a test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Variable
+     - Default
+     - Effect
+   * - ``fixed_latency``
+     - 0
+     - Cycles from address to response when not 0
+   * - ``min_latency``, ``max_latency``
+     - 2, 30
+     - Range of the uniform latency otherwise
+   * - ``ready_percent``
+     - 70
+     - Chance that ``ARREADY``, ``AWREADY`` and ``WREADY`` are high in a cycle
+   * - ``addr_hold``, ``ar_hold``, ``aw_hold``
+     - 0
+     - Hold both address channels, the read address channel or the write
+       address channel not ready
+   * - ``long_percent``, ``long_latency``
+     - 0, 300
+     - Chance that a response takes ``long_latency`` to twice that instead
+   * - ``response_percent``
+     - 100
+     - Chance that a due response is presented in a cycle
+   * - ``lose_exclusive``
+     - 0
+     - Number of the next exclusive writes that fail with ``OKAY``
+   * - ``exclusive_stall``
+     - empty
+     - Extra cycles for the exclusive reads of a word
+   * - ``write_poison``
+     - empty
+     - Error response for the writes of a word, which are not made
+
+The variables from ``ar_hold`` down draw no random number while they keep
+their defaults, so a testbench that leaves them alone sees the same traffic
+for a seed. The model also counts ``reads``, ``writes``,
+``exclusive_writes``, ``exclusive_fails`` and responses returned out of order
+(``out_of_order``).
+
+Each testbench sets the model up as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Testbench
+     - Settings
+   * - ``tb_top``, ``tb_env``
+     - The defaults. The timed tests set ``fixed_latency`` to 60 and
+       ``ready_percent`` to 100.
+   * - ``tb_walk``
+     - Reads of 60 cycles without back-pressure. Host and stage-2 tables are
+       written in host format and guest tables in guest format.
+   * - ``tb_axi``
+     - Latency of 1 to 40 cycles with 5 % of the responses at 300 to 600
+       cycles, responses presented in 90 % of the cycles, and the default
+       ready rate. Every word the test uses is filled with a hash of its
+       address before reset, and PA bits 40 to 43 mark poisoned words, words
+       that refuse exclusives, words whose reservation is broken in half of
+       the pairs and words whose writes fail. A word is in host format when
+       PA bit 4 is set and in guest format otherwise.
+
 Features and tests
 ------------------
 
@@ -91,6 +173,10 @@ A feature whose row names no cover point is checked by its tests alone.
        ``top_random``
      - ``c_miss_merge`` (hit by ``top_random`` and others, not by the
        ``top_merge_*`` tests, see below)
+   * - A miss arriving around the end of another core's walk of its page
+       makes no second walk
+     - ``top2_l2_fill_window``
+     -
    * - Crossbar hashing, credits and fill return
      - ``xbar_random``, ``xbar_light``, ``xbar_layout_random``,
        ``l2sys_random``, ``l2sys_light``, ``l2sys_layout_random``
@@ -355,6 +441,25 @@ use. Commands therefore arrive as batches end, while fills of the older epoch
 are still on their way, which is the case of ``c_old_fill_gate``. Every response is checked
 by the reference model, and the test fails when an INVLPG takes more than 48
 cycles.
+
+L2 fill window
+--------------
+
+``top2_l2_fill_window`` makes two cores miss on one page so that the second
+miss reaches the slice in each cycle around the end of the first walk. Both
+cores run one host context, and the memory answers every read in 60 cycles
+without back-pressure. The test maps one level-3 table of fresh 4 KiB pages
+with the access flag set, warms the walk caches on it and times two lone
+walks, which must take the same number of cycles from acceptance to the read
+data of the leaf descriptor. For each offset from -24 to 48 cycles it then
+looks up a fresh page on core 0 and the same page on core 1, accepted that
+many cycles from the leaf data of core 0's walk. Each offset must give two
+translations that the reference model accepts, with the expected PA, exactly
+one read of the page's leaf descriptor on the AXI port, and answers within
+the bound of the Answer time section of the specification. The leaf is
+counted, not every read, because the walk caches can hold the upper levels.
+One read per offset means that a miss arriving after the first walk result
+joins that result or hits the fill instead of walking again.
 
 Cover points
 ------------
