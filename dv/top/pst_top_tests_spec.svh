@@ -1172,6 +1172,12 @@ static function automatic void window_arm(bit [47:0] leaf);
   end
 endfunction
 
+static function automatic string window_list(int offsets[$]);
+  string text = "";
+  foreach (offsets[k]) text = {text, (k == 0) ? "" : " ", $sformatf("%0d", offsets[k])};
+  return text;
+endfunction
+
 static function automatic void window_check(int seq, bit [47:0] va, bit [47:0] pa, string what);
   rsp_t r;
   if (!seq_rsp.exists(seq)) begin
@@ -1291,6 +1297,6 @@ static task automatic test_l2_fill_window();
   $display("l2_fill_window: %0d offsets, %0d with more than one leaf read, worst answer %0d cycles, bound %0d",
            LastOffset - FirstOffset + 1, doubled.size(), worst, limit);
   if (doubled.size() > 0)
-    fail($sformatf("the leaf was read more than once at offsets %p", doubled));
-  if (late.size() > 0) fail($sformatf("answers past the bound at offsets %p", late));
+    fail($sformatf("the leaf was read more than once at offsets %s", window_list(doubled)));
+  if (late.size() > 0) fail($sformatf("answers past the bound at offsets %s", window_list(late)));
 endtask
