@@ -7,10 +7,12 @@ import hashlib
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
 import threading
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = "dv/mutants.tsv"
@@ -20,6 +22,17 @@ HEADER = [
     "# scripts/mutants.py run applies to a copy of rtl/ and dv/, never to the",
     "# product. Rows were drawn by scripts/mutants.py draw (seed in the line below)",
     "# and are generated; a row leaves only if it does not build or its line is gone.",
+]
+
+# Section line that starts the rows placed by hand; rows above it were drawn
+PLACED = "# Rows placed by hand"
+PLACED_HEADER = [
+    PLACED + " with scripts/mutants.py place, on lines where a slip is likely",
+    "# (a compare, a handshake term, an age or epoch test, a counter bound or a reset",
+    "# value), so that every file with control logic has two rows and the MSHR, walk",
+    "# control, miss queue, L1 slot and shootdown files four. Each new text comes from",
+    "# the fixed operator list, and a test of the form formal:<dir>/<file>.sby[:task]",
+    "# names a SymbiYosys proof under formal/, which kills the row when it fails.",
 ]
 
 # Fixed operator list
@@ -265,9 +278,14 @@ def pick_test(root, tests, rtl_path):
 
 def read_table(path):
     rows = []
+    origin = "drawn"
     with open(path) as handle:
         for line in handle:
             line = line.rstrip("\n")
+            if line.startswith(PLACED):
+                origin = "placed"
+            elif line.startswith("# draw seed"):
+                origin = "drawn"
             if not line or line.startswith("#"):
                 continue
             fields = line.split("\t")
@@ -275,7 +293,9 @@ def read_table(path):
                 continue
             if len(fields) != len(COLUMNS):
                 raise SystemExit("unparsed table row: " + line)
-            rows.append(dict(zip(COLUMNS, fields)))
+            row = dict(zip(COLUMNS, fields))
+            row["origin"] = origin
+            rows.append(row)
     return rows
 
 
@@ -340,7 +360,61 @@ def draw(args):
     log("wrote %d rows to %s" % (len(new_rows), out))
 
 
+def place(args):
+    # Add one row on a chosen line, with its new text from the fixed operator list
+    root = os.path.abspath(args.root)
+    out = os.path.join(root, args.out) if not os.path.isabs(args.out) else args.out
+    existing = read_table(out)
+    if (args.file, args.line) in {(row["file"], int(row["line"])) for row in existing}:
+        raise SystemExit("%s:%d already has a row" % (args.file, args.line))
+    with open(os.path.join(root, args.file)) as handle:
+        text = handle.read().split("\n")[args.line - 1]
+    new = APPLY[args.operator](text)
+    if new in (None, text):
+        raise SystemExit("%s does not apply to %s:%d: %s" % (args.operator, args.file, args.line, text.strip()))
+    if " ".join(text.split()) in {" ".join(row["old"].split()) for row in existing if row["file"] == args.file}:
+        raise SystemExit("%s:%d repeats the text of another row" % (args.file, args.line))
+    if not args.test.startswith("formal:") and args.test not in {t["name"] for t in read_tests(root)}:
+        raise SystemExit("no such test: " + args.test)
+    row = {
+        "id": str(max([int(row["id"]) for row in existing] + [0]) + 1),
+        "file": args.file,
+        "line": str(args.line),
+        "class": args.kind,
+        "operator": args.operator,
+        "old": text.strip(),
+        "new": new.strip(),
+        "test": args.test,
+    }
+    with open(out, "a") as handle:
+        if not any(row["origin"] == "placed" for row in existing):
+            handle.write("\n".join(PLACED_HEADER) + "\n")
+        handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
+    log("row %s: %s:%s %s -> %s (test %s)" % (row["id"], args.file, args.line, args.operator,
+                                            row["new"], args.test))
+
+
 # Run
+
+def measured(command, cwd, output, limit, env=None):
+    # Run a command in its own process group and return its exit code and the processor
+    # seconds of it and every descendant it waited for; None as the code means a time-out
+    process = subprocess.Popen(command, cwd=cwd, stdout=output, stderr=subprocess.STDOUT,
+                               env=env, start_new_session=True)
+    deadline = None if limit is None else time.monotonic() + limit
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            break
+        if deadline is not None and time.monotonic() > deadline:
+            os.killpg(process.pid, signal.SIGKILL)
+            pid, status, usage = os.wait4(process.pid, 0)
+            process.returncode = -9
+            return None, usage.ru_utime + usage.ru_stime
+        time.sleep(0.2)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
 
 def memory_free_gb():
     with open("/proc/meminfo") as handle:
@@ -373,9 +447,19 @@ class BuildSlots:
 BUILD_SLOTS = BuildSlots(1)
 
 
-def verilator_build(work, test, objdir, logfile):
+# Processor seconds by account (baseline, row or proof)
+COST = {}
+COST_LOCK = threading.Lock()
+
+
+def charge(account, seconds):
+    with COST_LOCK:
+        COST[account] = COST.get(account, 0.0) + seconds
+
+
+def verilator_build(work, test, objdir, logfile, account):
     with BUILD_SLOTS:
-        if verilator_build_once(work, test, objdir, logfile):
+        if verilator_build_once(work, test, objdir, logfile, account):
             return True
     with open(logfile, errors="replace") as handle:
         killed = "Killed signal" in handle.read()
@@ -385,10 +469,10 @@ def verilator_build(work, test, objdir, logfile):
     log("rebuild in %s after the compiler was killed" % os.path.relpath(objdir, work))
     shutil.rmtree(objdir, ignore_errors=True)
     with BUILD_SLOTS:
-        return verilator_build_once(work, test, objdir, logfile)
+        return verilator_build_once(work, test, objdir, logfile, account)
 
 
-def verilator_build_once(work, test, objdir, logfile):
+def verilator_build_once(work, test, objdir, logfile, account):
     # The command of scripts/run_tests.sh without module inlining, so that a build is smaller
     command = ["verilator", "--binary", "--timing", "--assert", "-j", "2", "-O1",
                "-Wno-fatal", "-Wno-lint", "-Wno-style",
@@ -398,9 +482,9 @@ def verilator_build_once(work, test, objdir, logfile):
         command += ["-G" + item for item in test["params"].split(",")]
     command += ["-f", os.path.join(test["tbdir"], "tb.f"), "-Mdir", objdir, "-o", "sim"]
     with open(logfile, "w") as handle:
-        result = subprocess.run(command, cwd=work, stdout=handle, stderr=subprocess.STDOUT,
-                                env=compiler_env())
-    return result.returncode == 0
+        code, seconds = measured(command, work, handle, None, compiler_env())
+    charge(account, seconds)
+    return code == 0
 
 
 def compiler_env():
@@ -414,17 +498,15 @@ def compiler_env():
     return env
 
 
-def simulate(work, test, objdir, logfile, limit):
+def simulate(work, test, objdir, logfile, limit, account):
     command = [os.path.join(objdir, "sim"), "+verilator+rand+reset+2", "+verilator+seed+1"]
     if test["plusargs"] != "-":
         command += test["plusargs"].split(",")
     with open(logfile, "w") as handle:
-        try:
-            result = subprocess.run(command, cwd=work, stdout=handle,
-                                    stderr=subprocess.STDOUT, timeout=limit)
-            code = result.returncode
-        except subprocess.TimeoutExpired:
-            return "timeout"
+        code, seconds = measured(command, work, handle, limit)
+    charge(account, seconds)
+    if code is None:
+        return "timeout"
     with open(logfile, errors="replace") as handle:
         text = handle.read()
     passed = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text and "%Error" not in text
@@ -474,12 +556,13 @@ def run_test(root, test, row, number, build, limit, ready=None, built=None):
             apply_row(work, row, number)
         tag = "base_" + test["name"] if row is None else "row%s" % row["id"]
         objdir = os.path.join(work, "obj")
-        ok = verilator_build(work, test, objdir, os.path.join(build, tag + ".build.log"))
+        account = "base:" + test["name"] if row is None else "row:" + row["id"]
+        ok = verilator_build(work, test, objdir, os.path.join(build, tag + ".build.log"), account)
         if built is not None:
             built.set()
         if not ok:
             return "build-error"
-        return simulate(work, test, objdir, os.path.join(build, tag + ".sim.log"), limit)
+        return simulate(work, test, objdir, os.path.join(build, tag + ".sim.log"), limit, account)
     finally:
         if built is not None:
             built.set()
@@ -511,11 +594,10 @@ def prove_equivalent(root, row, number, script, build, limit):
     shutil.copy(os.path.join(root, script), work)
     logfile = os.path.join(build, "proof_row%s.log" % row["id"])
     with open(logfile, "w") as handle:
-        try:
-            result = subprocess.run(command, cwd=work, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=limit)
-        except subprocess.TimeoutExpired:
-            return "TIMEOUT", logfile
+        code, seconds = measured(command, work, handle, limit)
+    charge("proof:" + row["id"], seconds)
+    if code is None:
+        return "TIMEOUT", logfile
     with open(logfile, errors="replace") as handle:
         text = handle.read()
 
@@ -528,7 +610,7 @@ def prove_equivalent(root, row, number, script, build, limit):
     else:
         done = re.findall(r"DONE \((\w+)", text)
         status = done[-1] if done else "ERROR"
-    if result.returncode != 0 and status == "PASS":
+    if code != 0 and status == "PASS":
         status = "ERROR"
     if status == "PASS" and script.endswith(".eqy") and (
             "Could not prove" in text or "Failed to prove" in text
@@ -537,21 +619,85 @@ def prove_equivalent(root, row, number, script, build, limit):
     return status, logfile
 
 
+def formal_test(name):
+    # A test formal:<dir>/<file>.sby[:task] names a proof under formal/
+    spec = name[len("formal:"):]
+    script, _, task = spec.partition(":")
+    return {"name": name, "formal": True, "script": script, "task": task}
+
+
+def run_proof(root, test, row, number, build, limit):
+    # Run a SymbiYosys proof on a copy: a failed proof kills the row, a passed one lets
+    # it survive, and an error, an undecided proof or a time-out is neither
+    work = tempfile.mkdtemp(prefix="proof_", dir=build)
+    tag = "base_" + re.sub(r"\W", "_", test["name"]) if row is None else "row%s" % row["id"]
+    account = "base:" + test["name"] if row is None else "row:" + row["id"]
+    logfile = os.path.join(build, tag + ".sby.log")
+    try:
+        copy_tree(root, work, ("rtl", "formal"))
+        if row is not None:
+            apply_row(work, row, number)
+        folder = os.path.join(work, "formal", os.path.dirname(test["script"]))
+        if not os.path.exists(os.path.join(work, "formal", test["script"])):
+            return "no-test"
+        command = ["sby", "-f", os.path.basename(test["script"])]
+        if test["task"]:
+            command.append(test["task"])
+        with open(logfile, "w") as handle:
+            code, seconds = measured(command, folder, handle, limit)
+        charge(account, seconds)
+        if code is None:
+            return "timeout"
+        with open(logfile, errors="replace") as handle:
+            done = re.findall(r"DONE \((\w+)", handle.read())
+        status = done[-1] if done else "ERROR"
+        if status == "PASS" and code == 0:
+            return "passed"
+        if status == "FAIL":
+            return "failed"
+        return "proof-" + status.lower()
+    finally:
+        shutil.rmtree(work, ignore_errors=True)
+
+
+def slotted(function, *args):
+    # A proof holds a build slot, as it loads the processor like a compiler
+    with BUILD_SLOTS:
+        return function(*args)
+
+
+def id_list(text):
+    # Row ids, comma separated, with ranges such as 1-30
+    wanted = set()
+    for item in text.split(","):
+        first, _, last = item.strip().partition("-")
+        if last:
+            wanted.update(str(number) for number in range(int(first), int(last) + 1))
+        elif first:
+            wanted.add(first)
+    return wanted
+
+
 def run(args):
     root = os.path.abspath(args.root)
     table = os.path.join(root, args.table) if not os.path.isabs(args.table) else args.table
     rows = read_table(table)
     tests = {test["name"]: test for test in read_tests(root)}
+    for row in rows:
+        if row["test"].startswith("formal:"):
+            tests[row["test"]] = formal_test(row["test"])
 
     # A unit's rows are those in its files or checked by its own testbench
     if args.unit:
         unit = args.unit[4:] if args.unit.startswith("pst_") else args.unit
         rows = [row for row in rows
                 if os.path.basename(row["file"]).startswith("pst_" + unit)
-                or (row["test"] in tests and tests[row["test"]]["tbdir"] == "dv/unit/" + unit)]
+                or (row["test"] in tests and tests[row["test"]].get("tbdir") == "dv/unit/" + unit)]
     if args.rows:
-        wanted = set(args.rows.split(","))
+        wanted = id_list(args.rows)
         rows = [row for row in rows if row["id"] in wanted]
+    if args.origin:
+        rows = [row for row in rows if row["origin"] == args.origin]
     if not rows:
         raise SystemExit("no rows to run")
     build = os.path.join(root, "build/mutants")
@@ -592,12 +738,20 @@ def run(args):
                 proof_futures[row["id"]] = (script, pool.submit(
                     prove_equivalent, root, row, where[row["id"]], script, build, args.eqy_timeout))
         built = {name: threading.Event() for name in names}
-        base_futures = {name: pool.submit(run_test, root, tests[name], None, None, build, args.timeout,
-                                          None, built[name])
-                        for name in names if name in tests}
+        base_futures = {}
+        for name in names:
+            if name in tests and tests[name].get("formal"):
+                base_futures[name] = pool.submit(slotted, run_proof, root, tests[name], None, None,
+                                                 build, args.formal_timeout)
+            elif name in tests:
+                base_futures[name] = pool.submit(run_test, root, tests[name], None, None, build,
+                                                 args.timeout, None, built[name])
         row_futures = {}
         for row in live:
-            if row["test"] in tests:
+            if row["test"] in tests and tests[row["test"]].get("formal"):
+                row_futures[row["id"]] = pool.submit(slotted, run_proof, root, tests[row["test"]], row,
+                                                     where[row["id"]], build, args.formal_timeout)
+            elif row["test"] in tests:
                 row_futures[row["id"]] = pool.submit(run_test, root, tests[row["test"]], row,
                                                      where[row["id"]], build, args.timeout,
                                                      built[row["test"]])
@@ -630,14 +784,26 @@ def run(args):
                         status = "survived, proof " + proof.lower()
             counts[status] = counts.get(status, 0) + 1
             line = "-" if number is None else str(number)
-            results.append((row["id"], row["file"], row["line"], line, row["operator"], name, status))
-            log("row %s %s:%s %s (%s): %s" % (row["id"], row["file"], line,
-                                              row["operator"], name, status))
+            seconds = COST.get("row:" + row["id"], 0.0) + COST.get("proof:" + row["id"], 0.0)
+            results.append((row["id"], row["file"], row["line"], line, row["operator"], name, status,
+                            row["origin"], "%.0f" % seconds))
+            log("row %s %s:%s %s (%s): %s, %.0f processor seconds" % (
+                row["id"], row["file"], line, row["operator"], name, status, seconds))
 
     with open(os.path.join(build, "results.tsv"), "w") as handle:
-        handle.write("id\tfile\tline\tline_now\toperator\ttest\tstatus\n")
+        handle.write("id\tfile\tline\tline_now\toperator\ttest\tstatus\torigin\tcpu_s\n")
         for result in results:
             handle.write("\t".join(result) + "\n")
+        for name in names:
+            handle.write("baseline\t-\t-\t-\t-\t%s\t%s\t-\t%.0f\n" % (
+                name, baseline[name], COST.get("base:" + name, 0.0)))
+
+    # Report processor time, as the table's share of CI is bounded by it
+    base_total = sum(value for key, value in COST.items() if key.startswith("base:"))
+    row_total = sum(value for key, value in COST.items() if key.startswith("row:"))
+    proof_total = sum(value for key, value in COST.items() if key.startswith("proof:"))
+    log("processor time: %.1f minutes (baselines %.1f, rows %.1f, equivalence proofs %.1f)" % (
+        (base_total + row_total + proof_total) / 60, base_total / 60, row_total / 60, proof_total / 60))
     others = ", ".join("%d %s" % (value, key) for key, value in sorted(counts.items())
                        if key not in ("killed", "survived", "equivalent", "gone"))
     log("%d killed, %d proved equivalent, %d survived, %d gone%s" % (
@@ -689,18 +855,33 @@ def main():
 
     run_parser = sub.add_parser("run", help="apply each row to a copy and run its test")
     run_parser.add_argument("--unit", help="only rows of this unit (e.g. l2slice)")
-    run_parser.add_argument("--rows", help="only these row ids, comma separated")
+    run_parser.add_argument("--rows", help="only these row ids, comma separated, ranges allowed (1-30)")
+    run_parser.add_argument("--origin", choices=["drawn", "placed"], help="only rows drawn or placed by hand")
     run_parser.add_argument("--table", default=TABLE)
     run_parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit per run in seconds")
     run_parser.add_argument("--eqy-timeout", type=int, default=3600, help="wall-clock limit per equivalence proof")
+    run_parser.add_argument("--formal-timeout", type=int, default=1800,
+                            help="wall-clock limit per SymbiYosys proof named as a row's test")
     run_parser.add_argument("--known", help="file of row ids that are known survivors, each with a reason")
     run_parser.add_argument("--jobs", type=int,
                             default=int(os.environ.get("PST_JOBS") or len(os.sched_getaffinity(0))),
                             help="builds, runs and proofs at once")
 
+    place_parser = sub.add_parser("place", help="add a row on a chosen line")
+    place_parser.add_argument("--file", required=True, help="RTL file, e.g. rtl/pst_l2_mshr.v")
+    place_parser.add_argument("--line", type=int, required=True)
+    place_parser.add_argument("--operator", required=True, choices=OPERATORS)
+    place_parser.add_argument("--kind", default="control", choices=["control", "data"])
+    place_parser.add_argument("--test", required=True,
+                              help="test name, or formal:<dir>/<file>.sby[:task] for a proof")
+    place_parser.add_argument("--out", default=TABLE)
+
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
+        return 0
+    if args.command == "place":
+        place(args)
         return 0
     return run(args)
 
