@@ -649,11 +649,21 @@ def run_proof(root, test, row, number, build, limit):
         if code is None:
             return "timeout"
         with open(logfile, errors="replace") as handle:
-            done = re.findall(r"DONE \((\w+)", handle.read())
+            text = handle.read()
+        done = re.findall(r"DONE \((\w+)", text)
         status = done[-1] if done else "ERROR"
         if status == "PASS" and code == 0:
             return "passed"
         if status == "FAIL":
+            return "failed"
+
+        # The witness converter of this SymbiYosys can crash on a counterexample of
+        # abc bmc3, which turns the task's status into ERROR after the engine has
+        # failed the property. Count the engine's own verdict, and say so.
+        if (status == "ERROR" and re.search(r"engine_\d+ \([^)]*\) returned FAIL", text)
+                and re.search(r"was asserted in frame \d+", text)):
+            log("%s: the engine failed the property, and the trace conversion then stopped with "
+                "an error (log %s)" % (tag, os.path.relpath(logfile, root)))
             return "failed"
         return "proof-" + status.lower()
     finally:

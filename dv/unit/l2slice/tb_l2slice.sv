@@ -1564,6 +1564,10 @@ module tb_l2slice;
       ctx_root[c]   = 36'h100 + 36'(c * 16);
       ctx_s2root[c] = (ctx_mode[c] == MODE_NESTED) ? 36'h9000 + 36'(c) : 36'd0;
     end
+
+    // Give both host processes one root, so that only the tag ID tells their entries apart
+    if ($test$plusargs("shared_root")) ctx_root[1] = ctx_root[0];
+
     // Pages in four 1 GiB regions, several sharing L2 sets
     for (int i = 0; i < NUM_VPN; i++) begin
       bit [35:0] base = 36'(i % 4) << 18;

@@ -1442,6 +1442,48 @@ task automatic t_table_attrs();
   end
 endtask
 
+// A walk made stale while its read is held past the timeout
+task automatic t_stale_timeout();
+  localparam int Limit = 400;
+  localparam int Rounds = 4;
+  bit [35:0] va;
+  bit [35:0] tbl;
+  int stale0;
+  int cancels;
+
+  $display("stale_timeout: a held read, limit %0d, and a broadcast that stales the walk", Limit);
+  use_nested();
+  csr_walk_timeout = Limit;
+  for (int n = 0; n < Rounds; n++) begin
+    bit [INVD_W-1:0] q[$];
+    va = new_fault_va(0);
+    void'(map_nested_at(nctx, va, 0, 0, GL_ALL, HL_S2));
+    tbl = gtable_of(nctx.s1root, va, 1);
+    hold_addr = {ipa_to_pa(tbl), idx(va, 1), 3'b000};
+    hold_cycles = 3000;
+    stale0 = stale_seen;
+    cancels = cancel_count;
+    issue(nctx, va, 1, 0, -1, CAUSE_TIMEOUT);
+
+    // Stale the walk while its read is held, early or late in the count
+    while (!(rd_valid && rd_ready && rd_addr[47:3] == hold_addr[47:3])) @(posedge clk);
+    repeat (20 + n * 100) @(posedge clk);
+    q.push_back(inv_desc(INV_GUEST_VA, va, nctx.tagid + 1, nctx.vmid));
+    if (!pst_inv_stales_walk(q[0], nctx.mode[MODE_W-1:0], nctx.vmid, nctx.tagid, va))
+      fail("the broadcast does not stale the walk");
+    broadcast(q);
+
+    // The walk must still end with TIMEOUT within the bound of its start
+    drain(5000);
+    if (stale_seen == stale0) fail("the walk was not marked stale");
+    if (cancel_count != cancels + 1) fail("no cancel for the timed-out read");
+    repeat (3200) @(posedge clk);
+    hold_addr = 48'hffff_ffff_fff8;
+    hold_cycles = 0;
+  end
+  csr_walk_timeout = 20'd65536;
+endtask
+
 task automatic run_test(string name);
   case (name)
     "modes": t_modes();
@@ -1463,6 +1505,7 @@ task automatic run_test(string name);
     "stale_ends": t_stale_ends();
     "timeout_off": t_timeout_off();
     "table_attrs": t_table_attrs();
+    "stale_timeout": t_stale_timeout();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
