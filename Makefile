@@ -4,7 +4,7 @@ FULL_F := rtl/pst_full.f
 LAYOUT_PARAMS := -GNUM_CORES=2 -GNUM_SLICES=2
 BUILD := build
 
-.PHONY: all ci lint test elab model formal synth pnr mutants coverage netlist-test netlist-reset clean
+.PHONY: all ci lint test elab model formal synth pnr mutants mutants-all coverage netlist-test netlist-reset clean
 
 all: ci
 
@@ -40,7 +40,13 @@ netlist-test:
 netlist-reset:
 	syn/netlist.sh reset
 
+# CI runs the drawn rows within their processor-time budget; mutants-all runs the whole table
+MUTANTS_CI_ROWS := 1-30
+
 mutants:
+	python3 scripts/mutants.py run --rows $(MUTANTS_CI_ROWS) --known dv/mutants_survivors.txt
+
+mutants-all:
 	python3 scripts/mutants.py run --known dv/mutants_survivors.txt
 
 coverage:

@@ -1447,29 +1447,24 @@ task automatic t_stale_timeout();
   localparam int Limit = 400;
   localparam int Rounds = 4;
   bit [35:0] va;
-  bit [35:0] tbl;
   int stale0;
   int cancels;
 
-  $display("stale_timeout: a held read, limit %0d, and a broadcast that stales the walk", Limit);
-  use_nested();
+  $display("stale_timeout: a held leaf read, limit %0d, and a broadcast that stales the walk", Limit);
   csr_walk_timeout = Limit;
   for (int n = 0; n < Rounds; n++) begin
     bit [INVD_W-1:0] q[$];
-    va = new_fault_va(0);
-    void'(map_nested_at(nctx, va, 0, 0, GL_ALL, HL_S2));
-    tbl = gtable_of(nctx.s1root, va, 1);
-    hold_addr = {ipa_to_pa(tbl), idx(va, 1), 3'b000};
+    va = map_host(0, HL_RWXU);
+    hold_addr = hleaf_addr(hctx.s1root, va);
     hold_cycles = 3000;
     stale0 = stale_seen;
     cancels = cancel_count;
-    issue(nctx, va, 1, 0, -1, CAUSE_TIMEOUT);
+    issue(hctx, va, 1, 0, -1, CAUSE_TIMEOUT);
 
-    // Stale the walk while its read is held, early or late in the count
-    while (!(rd_valid && rd_ready && rd_addr[47:3] == hold_addr[47:3])) @(posedge clk);
-    repeat (20 + n * 100) @(posedge clk);
-    q.push_back(inv_desc(INV_GUEST_VA, va, nctx.tagid + 1, nctx.vmid));
-    if (!pst_inv_stales_walk(q[0], nctx.mode[MODE_W-1:0], nctx.vmid, nctx.tagid, va))
+    // Stale the walk while it waits for the held leaf, which three 60-cycle reads precede
+    repeat (300 + 20 * n) @(posedge clk);
+    q.push_back(inv_desc(INV_HOST_VA, va, hctx.tagid + 1, 0));
+    if (!pst_inv_stales_walk(q[0], hctx.mode[MODE_W-1:0], hctx.vmid, hctx.tagid, va))
       fail("the broadcast does not stale the walk");
     broadcast(q);
 
@@ -1482,6 +1477,45 @@ task automatic t_stale_timeout();
     hold_cycles = 0;
   end
   csr_walk_timeout = 20'd65536;
+endtask
+
+// Three-descriptor batches while results leave
+// No descriptor stales a host walk, so results keep flowing through every beat
+// of a batch, and each must carry the epoch of the last completed batch.
+task automatic t_batch_epoch();
+  localparam int Walks = 2000;
+  bit [35:0] pages[$];
+  bit stop = 0;
+  int batches = 0;
+
+  $display("batch_epoch: %0d host walks under three-descriptor batches", Walks);
+  lat_min = 2;
+  lat_max = 12;
+  for (int k = 0; k < 32; k++) pages.push_back(map_host(0, HL_RWXU));
+  fork
+    begin
+      for (int n = 0; n < Walks; n++) issue(hctx, pages[$urandom_range(0, 31)], $urandom_range(0, 2), 0);
+      drain();
+      stop = 1;
+    end
+    begin
+      while (!stop) begin
+        bit [INVD_W-1:0] q[$];
+        repeat ($urandom_range(2, 6)) @(posedge clk);
+
+        // Start a batch only while no old fill is held, as the shootdown unit does
+        if (!old_fill) begin
+          for (int j = 0; j < 3; j++) q.push_back(inv_desc(INV_GUEST_PCID, 0, 12'(j), 16'h3abc));
+          broadcast(q);
+          batches++;
+        end
+      end
+    end
+  join
+  lat_min = 60;
+  lat_max = 60;
+  $display("batch_epoch: %0d batches", batches);
+  if (batches < Walks / 20) fail($sformatf("only %0d batches", batches));
 endtask
 
 task automatic run_test(string name);
@@ -1506,6 +1540,7 @@ task automatic run_test(string name);
     "timeout_off": t_timeout_off();
     "table_attrs": t_table_attrs();
     "stale_timeout": t_stale_timeout();
+    "batch_epoch": t_batch_epoch();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
