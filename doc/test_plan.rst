@@ -675,6 +675,247 @@ and the progress of an MSHR within the Answer time bound is not proved. The
 slice guide's rules, because the specification gives only the round-robin
 order.
 
+Mutation table
+--------------
+
+The mutation table ``dv/mutants.tsv`` holds deliberate test bugs. Each row is
+a one-line fault in one RTL file, given as the line's old text, its new text
+and the test that must catch it. ``scripts/mutants.py run`` applies a row to a
+copy of ``rtl/``, ``dv/`` and ``formal/``, never to the product, builds the
+copy and runs the named test on it. The row is killed when the test fails, by
+a check, an assertion or the testbench's cycle watchdog. A build error or a
+wall-clock time-out is no kill. Each named test must first pass on an
+unmutated copy, or its rows count for nothing.
+
+Rows 1 to 30 were drawn once with ``shuf`` (seed 20261220), half in control
+logic. Rows 31 to 73 were placed by hand with ``scripts/mutants.py place`` on
+lines where a slip is likely (a compare, a handshake term, an age or epoch
+test, a counter bound or a reset value), so that every RTL file with control
+logic has at least two rows and ``pst_l2_mshr.v``, ``pst_walk_ctl.v``,
+``pst_l1_missq.v``, ``pst_l1_slots.v`` and ``pst_sdn.v`` at least four.
+``pst_top.v`` holds only wiring and has none. A section line in the table
+separates the placed rows from the drawn ones, and every new text comes from
+the script's fixed operator list. The table was committed before any row ran,
+a row leaves it only if it does not build or its line is gone, and later draws
+only add rows.
+
+The test of a row is either a test name from a ``tests.txt`` file or a
+SymbiYosys proof, written ``formal:<folder>/<file>.sby`` with an optional
+``:<task>``. A proof that fails kills the row and a proof that passes lets it
+survive. An error, an undecided proof or a time-out is neither, and the run
+reports it as ``proof-error``, ``proof-unknown`` or ``timeout``. The witness
+converter of the installed SymbiYosys can stop with an error after ``abc
+bmc3`` has found a counterexample. The script then counts the engine's own
+verdict and says so in its output.
+
+A row that survives gets a stronger test, a new test case, an equivalence
+proof under ``dv/eqy/`` (``row<id>.eqy`` for eqy, ``row<id>.sby`` for a
+SymbiYosys miter), or a waiver with its reason in
+``dv/mutants_survivors.txt``. At most two rows are waived.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Command
+     - Rows
+   * - ``make mutants``
+     - Rows 1 to 30, in CI (``MUTANTS_CI_ROWS`` in the ``Makefile``)
+   * - ``make mutants-all``
+     - The whole table, outside CI
+   * - ``scripts/mutants.py run --rows 31-73``
+     - Chosen rows (``--origin placed``, ``--unit l2slice`` and ``--jobs``
+       select further)
+
+Each run writes ``build/mutants/results.tsv`` with the status and the
+processor seconds of every row and baseline, and prints the total.
+
+Placed rows
+~~~~~~~~~~~
+
+The first check that failed is named for each killed row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 18 22 54
+
+   * - Row
+     - File
+     - Test
+     - Result
+   * - 31
+     - ``pst_l2_mshr.v``
+     - ``l2slice_starve``
+     - Killed, ``a_park_reserves`` of ``pst_l2slice_sva``
+   * - 32
+     - ``pst_l2_mshr.v``
+     - ``l2slice_random``
+     - Killed, ``a_replay_open`` of ``pst_l2_mshr_sva``
+   * - 33
+     - ``pst_l2_mshr.v``
+     - ``l2slice_random``
+     - Killed, ``a_waiter_count`` of ``pst_l2slice_sva``
+   * - 34
+     - ``pst_l2_mshr.v``
+     - ``l2slice_random``
+     - Killed, ``a_open_held`` of ``pst_l2_mshr_sva``
+   * - 35
+     - ``pst_walk_ctl.v``
+     - ``walk_modes``
+     - Killed, ``a_rd_one`` of ``pst_walk_sva``
+   * - 36
+     - ``pst_walk_ctl.v``
+     - ``walk_timeout``
+     - Killed, ``a_once_bound`` of ``pst_walk_once_sva``
+   * - 37
+     - ``pst_walk_ctl.v``
+     - ``walk_random_s1``
+     - Killed, wrong fault record at cycle 13 (2,989 errors)
+   * - 38
+     - ``pst_walk_ctl.v``
+     - ``walk_stale_timeout`` (new)
+     - Killed, a second result for an MSHR that no longer waits, at cycle 812. It survived ``walk_stale_ends_s1``, where no stale walk ends in an error
+   * - 39
+     - ``pst_l1_missq.v``
+     - ``l1tlb_dtlb_random``
+     - Killed, a lookup open for 3,000 cycles at cycle 3,007
+   * - 40
+     - ``pst_l1_missq.v``
+     - ``l1tlb_dtlb_random``
+     - Killed, wrong translation at cycle 81
+   * - 41
+     - ``pst_l1_missq.v``
+     - ``l1tlb_dtlb_random``
+     - Killed, a miss-queue ID reused while open at cycle 22
+   * - 42
+     - ``pst_l1_missq.v``
+     - ``l1tlb_dtlb_random``
+     - Killed, ``a_mreq_hold`` of ``pst_l1tlb_sva``
+   * - 43
+     - ``pst_l1_slots.v``
+     - ``l1tlb_dtlb_random``
+     - Killed, wrong translation at cycle 24
+   * - 44
+     - ``pst_l1_slots.v``
+     - ``l1tlb_dtlb_random``
+     - Killed, ready low in the first cycle after reset
+   * - 45
+     - ``pst_l1_slots.v``
+     - ``l1tlb_dtlb_random``
+     - Killed, a fill answer not sent in the cycle after the fill (cycle 19)
+   * - 46
+     - ``pst_sdn.v``
+     - ``sdn_directed``
+     - Killed, ``a_done_bound`` of ``pst_sdn_sva`` (command older than 48 cycles)
+   * - 47
+     - ``pst_sdn.v``
+     - ``sdn_directed``
+     - Killed, ``a_epoch_advance`` of ``pst_sdn_sva``
+   * - 48
+     - ``pst_rr_arb.v``
+     - ``l2slice_starve``
+     - Survived, waived in ``dv/mutants_survivors.txt``: the arbiter becomes fixed-priority, and no test checks the pick order
+   * - 49
+     - ``pst_rr_arb.v``
+     - ``l2slice_random``
+     - Killed, ``a_walk_unique`` of ``pst_l2slice_sva``
+   * - 50
+     - ``pst_walk_arb.v``
+     - ``walk_modes``
+     - Killed, an error result where a translation was expected, at cycle 14
+   * - 51
+     - ``pst_walk_arb.v``
+     - ``walk_modes``
+     - Killed, the testbench's cycle watchdog
+   * - 52
+     - ``pst_l1_errcnt.v``
+     - ``l1tlb_dtlb_errcount``
+     - Killed, 2,015 corrupt entries counted against 7 at cycle 204
+   * - 53
+     - ``pst_l1_errcnt.v``
+     - ``l1tlb_dtlb_errcount``
+     - Killed, ``a_ras_count`` of ``pst_l1tlb_sva``
+   * - 54
+     - ``pst_l2_check.v``
+     - ``l2slice_shared_root`` (new)
+     - Killed, wrong translation at cycle 294. It survived ``l2slice_random``, where every context has its own root
+   * - 55
+     - ``pst_l2_check.v``
+     - ``l2slice_random``
+     - Killed, a hit that fails its permission check at cycle 52
+   * - 56
+     - ``pst_walk_chk.v``
+     - ``walk_modes``
+     - Killed, wrong status at cycle 80
+   * - 57
+     - ``pst_walk_chk.v``
+     - ``walk_faults``
+     - Survived, proved equivalent by ``dv/eqy/row57.eqy``
+   * - 58
+     - ``pst_walk_out.v``
+     - ``walk_batch_epoch`` (new)
+     - Killed, a result with the next epoch during a batch, at cycle 76. It survived ``walk_stale_global`` and ``walk_random_s1``, whose batches rarely span a result
+   * - 59
+     - ``pst_walk_out.v``
+     - ``walk_modes``
+     - Killed, more than one result in a cycle at cycle 221
+   * - 60
+     - ``pst_pwc_store.v``
+     - ``pwc_s1``
+     - Killed, an unexpected error event at cycle 66
+   * - 61
+     - ``pst_l1tlb.v``
+     - ``l1tlb_dtlb_random``
+     - Killed, a lookup open for 3,000 cycles at cycle 3,007
+   * - 62
+     - ``pst_adupd.v``
+     - ``axi_adupd_s1``
+     - Killed, the testbench's drain watchdog at cycle 40,001
+   * - 63
+     - ``pst_ras.v``
+     - ``ras_s1``
+     - Killed, wrong ``IRQ_STATUS`` at cycle 2
+   * - 64
+     - ``pst_l2_inv.v``
+     - ``l2slice_sweep``
+     - Killed, stale translation at cycle 3,013
+   * - 65
+     - ``pst_pwc.v``
+     - ``pwc_s1``
+     - Killed, live entries disagree with the arrays at cycle 111
+   * - 66
+     - ``pst_sram_1p.v``
+     - ``l2slice_random``
+     - Killed, a hit on a splintered entry at cycle 195
+   * - 67
+     - ``pst_sram_1p.v``
+     - ``l2slice_random``
+     - Killed, a hit on a splintered entry at cycle 176
+   * - 68
+     - ``pst_walk_out.v``
+     - ``formal:walk/pst_walk.sby``
+     - Survived (dropped result): this proof checks no answer bound
+   * - 69
+     - ``pst_walk_ctl.v``
+     - ``formal:walk/pst_walk.sby``
+     - Killed, the one-result assertion fails at step 13 (duplicated result)
+   * - 70
+     - ``pst_walk_ctl.v``
+     - ``formal:walk/pst_walk.sby``
+     - Survived (result held forever): this proof checks no answer bound
+   * - 71
+     - ``pst_l2_mshr.v``
+     - ``formal:mshr/pst_mshr.sby:once``
+     - Killed, the engine's counterexample at frame 15 (dropped answer), after which the witness converter stopped with an error
+   * - 72
+     - ``pst_l2_mshr.v``
+     - ``formal:mshr/pst_mshr.sby:once``
+     - Killed, the engine's counterexample at frame 19 (duplicated answer), after which the witness converter stopped with an error
+   * - 73
+     - ``pst_l2_mshr.v``
+     - ``formal:mshr/pst_mshr.sby:once``
+     - Survived (answer held forever): this task checks no answer bound
+
 Answer time, stalled memory and error counts
 --------------------------------------------
 
