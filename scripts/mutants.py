@@ -650,12 +650,13 @@ def run_proof(root, test, row, number, build, limit):
             return "timeout"
         with open(logfile, errors="replace") as handle:
             text = handle.read()
+        # A file with several tasks runs them all when none is named, and fails if any fails
         done = re.findall(r"DONE \((\w+)", text)
-        status = done[-1] if done else "ERROR"
+        if "FAIL" in done:
+            return "failed"
+        status = next((word for word in done if word != "PASS"), "PASS") if done else "ERROR"
         if status == "PASS" and code == 0:
             return "passed"
-        if status == "FAIL":
-            return "failed"
 
         # The witness converter of this SymbiYosys can crash on a counterexample of
         # abc bmc3, which turns the task's status into ERROR after the engine has
