@@ -723,12 +723,11 @@ SymbiYosys miter), or a waiver with its reason in
      - Rows 1 to 30, in CI (``MUTANTS_CI_ROWS`` in the ``Makefile``)
    * - ``make mutants-all``
      - The whole table, outside CI
-   * - ``scripts/mutants.py run --rows 31-73``
-     - Chosen rows (``--origin placed``, ``--unit l2slice`` and ``--jobs``
-       select further)
 
-Each run writes ``build/mutants/results.tsv`` with the status and the
-processor seconds of every row and baseline, and prints the total.
+You can also run chosen rows with ``scripts/mutants.py run --rows 31-73``,
+and select further with ``--origin placed``, ``--unit l2slice`` and
+``--jobs``. Each run writes ``build/mutants/results.tsv`` with the status and
+the processor seconds of every row and baseline, and prints the total.
 
 Placed rows
 ~~~~~~~~~~~
@@ -915,6 +914,43 @@ The first check that failed is named for each killed row.
      - ``pst_l2_mshr.v``
      - ``formal:mshr/pst_mshr.sby:once``
      - Survived (answer held forever): this task checks no answer bound
+
+Rows 68 to 73 are the dropped, duplicated and held results that the walker and
+MSHR proofs must catch. This tree's walker proof checks at most one result per
+cycle and only for a waiting request, and the MSHR task ``once`` checks that
+a request is held in exactly one place and answered once, so neither checks an
+answer bound and rows 68, 70 and 73 survive. When the walker proof gains its
+bound task, ``formal:walk/pst_walk.sby`` runs every task of the file and fails
+the row if any fails.
+
+Processor time
+~~~~~~~~~~~~~~
+
+The figures below were measured with a warm shared ccache on a loaded machine,
+with the processor time of every build, simulation and proof charged to its
+row or baseline.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 20 46
+
+   * - Rows
+     - Processor time
+     - Command
+   * - 1 to 30, with 15 baselines and the proofs of rows 16 and 28
+     - 25.4 minutes (rows 15.6, baselines 4.9, proofs 4.9)
+     - ``scripts/mutants.py run --rows 1-30 --jobs 2``
+   * - 31 to 73, with 18 baselines and the proof of row 57
+     - 16.5 minutes (rows 13.4, baselines 2.2, proof 0.8)
+     - ``scripts/mutants.py run --origin placed --jobs 2``
+
+The whole table therefore costs at most 41.9 processor-minutes, less where the
+two halves share a baseline (``make mutants-all`` was not timed as one run).
+The placed rows cost 1 to 33 processor-seconds each, apart from rows 49 and
+51 (130 seconds each) and row 57 (152 seconds with its proof). CI runs only
+rows 1 to 30, because every placed row adds processor time to ``make ci``,
+whose two-core time is already estimated at about 100 minutes (see the Known
+issues page).
 
 Answer time, stalled memory and error counts
 --------------------------------------------
