@@ -1439,6 +1439,82 @@ task automatic t_table_attrs();
   end
 endtask
 
+// A walk made stale while its read is held past the timeout
+task automatic t_stale_timeout();
+  localparam int Limit = 400;
+  localparam int Rounds = 4;
+  bit [35:0] va;
+  int stale0;
+  int cancels;
+
+  $display("stale_timeout: a held leaf read, limit %0d, and a broadcast that stales the walk", Limit);
+  csr_walk_timeout = Limit;
+  for (int n = 0; n < Rounds; n++) begin
+    bit [INVD_W-1:0] q[$];
+    va = map_host(0, HL_RWXU);
+    hold_addr = hleaf_addr(hctx.s1root, va);
+    hold_cycles = 3000;
+    stale0 = stale_seen;
+    cancels = cancel_count;
+    issue(hctx, va, 1, 0, -1, CAUSE_TIMEOUT);
+
+    // Stale the walk while it waits for the held leaf, which three 60-cycle reads precede
+    repeat (300 + 20 * n) @(posedge clk);
+    q.push_back(inv_desc(INV_HOST_VA, va, hctx.tagid + 1, 0));
+    if (!pst_inv_stales_walk(q[0], hctx.mode[MODE_W-1:0], hctx.vmid, hctx.tagid, va))
+      fail("the broadcast does not stale the walk");
+    broadcast(q);
+
+    // The walk must still end with TIMEOUT within the bound of its start
+    drain(5000);
+    if (stale_seen == stale0) fail("the walk was not marked stale");
+    if (cancel_count != cancels + 1) fail("no cancel for the timed-out read");
+    repeat (3200) @(posedge clk);
+    hold_addr = 48'hffff_ffff_fff8;
+    hold_cycles = 0;
+  end
+  csr_walk_timeout = 20'd65536;
+endtask
+
+// Three-descriptor batches while results leave
+// No descriptor stales a host walk, so results keep flowing through every beat
+// of a batch, and each must carry the epoch of the last completed batch.
+task automatic t_batch_epoch();
+  localparam int Walks = 2000;
+  bit [35:0] pages[$];
+  bit stop = 0;
+  int batches = 0;
+
+  $display("batch_epoch: %0d host walks under three-descriptor batches", Walks);
+  lat_min = 2;
+  lat_max = 12;
+  for (int k = 0; k < 32; k++) pages.push_back(map_host(0, HL_RWXU));
+  fork
+    begin
+      for (int n = 0; n < Walks; n++) issue(hctx, pages[$urandom_range(0, 31)], $urandom_range(0, 2), 0);
+      drain();
+      stop = 1;
+    end
+    begin
+      while (!stop) begin
+        bit [INVD_W-1:0] q[$];
+        repeat ($urandom_range(2, 6)) @(posedge clk);
+
+        // Start a batch only while no old fill is held, as the shootdown unit does
+        if (!old_fill) begin
+          for (int j = 0; j < 3; j++) q.push_back(inv_desc(INV_GUEST_PCID, 0, 12'(j), 16'h3abc));
+          broadcast(q);
+          batches++;
+        end
+      end
+    end
+  join
+  lat_min = 60;
+  lat_max = 60;
+  $display("batch_epoch: %0d batches", batches);
+  if (batches < Walks / 20) fail($sformatf("only %0d batches", batches));
+endtask
+
 task automatic run_test(string name);
   case (name)
     "modes": t_modes();
@@ -1460,6 +1536,8 @@ task automatic run_test(string name);
     "stale_ends": t_stale_ends();
     "timeout_off": t_timeout_off();
     "table_attrs": t_table_attrs();
+    "stale_timeout": t_stale_timeout();
+    "batch_epoch": t_batch_epoch();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
