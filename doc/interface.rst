@@ -1149,6 +1149,16 @@ returns the result of an expired walk within ``T_end = 8 * NUM_WALKERS + 32``
 cycles after the count reached the limit, so no walk takes longer than
 ``WALK_TIMEOUT + T_end`` cycles from its start at the walker to its result.
 
+You can check this at the walker's slice port. A walk request is answered
+within ``WALK_TIMEOUT + T_end`` cycles of the cycle in which the walker
+accepts it. A broadcast descriptor that makes the walk stale (see
+`Coverage`_) in a later cycle lets the current attempt run to its outcome
+before the walk starts again, so the request is then answered within
+``2 * (WALK_TIMEOUT + T_end)`` cycles of the last such descriptor. If
+``WALK_TIMEOUT`` is written while the request waits, the largest value in
+force since its acceptance applies, and a request that waited while it was 0
+has no bound.
+
 A request that has not yet been given an AXI ID is withdrawn and never
 appears on the bus. A request that holds an ID is already queued for the bus
 or presented on it, and because an AXI master must not lower ``ARVALID`` or
