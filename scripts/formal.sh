@@ -21,6 +21,12 @@ for sby_file in "${proofs[@]}"; do
     pass=$((pass + 1))
   else
     echo "FAIL $name (log build/formal/$name.log)"
+    # Name each task that failed or never finished, and its failed property
+    awk '/^SBY +[0-9:]+ \[/ { match($0, /\[[^]]*\]/); task = substr($0, RSTART + 1, RLENGTH - 2)
+           sub(/.*\//, "", task); seen[task] = 1 }
+         /DONE \(/ { done[task] = 1; if ($0 !~ /DONE \(PASS/) print "  " task ": " substr($0, index($0, "DONE")) }
+         /failed assertion|unreached cover|Assert failed/ { print "  " task ": " substr($0, index($0, "]") + 2) }
+         END { for (t in seen) if (!(t in done)) print "  " t ": did not finish" }' "build/formal/$name.log"
     tail -5 "build/formal/$name.log"
     fail=$((fail + 1))
   fi
