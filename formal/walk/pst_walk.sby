@@ -1,14 +1,30 @@
+[tasks]
+owned_one owned one
+owned_two owned two
+once_one once one
+once_two once two
+bound_one bound one
+bound_two bound two
+
 [options]
-mode bmc
-depth 23
+owned: mode prove
+once: mode prove
+bound: mode bmc
+bound: depth 60
 
 [engines]
-smtbmc yices
+owned: abc pdr
+once: abc pdr
+bound: abc bmc3
 
 [script]
 read_verilog -sv -formal -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv
+once: chparam -set CHECK 1 pst_walk_formal
+bound: chparam -set CHECK 2 pst_walk_formal
+two: chparam -set NUM_SLICES 2 pst_walk_formal
 prep -top pst_walk_formal
 async2sync
+setundef -init -zero
 
 [files]
 ../../rtl/pst_walk_arb.v

@@ -1,60 +1,144 @@
-// Walker exactly-once proof harness
+// Walker exactly-once and answer-bound proof harness
 
 module pst_walk_formal (
     clk,
     rst_n,
     wreq_valid,
-    wreq,
-    s1_rsp,
-    s2_rsp,
+    wreq_free,
+    s1_rsp_free,
+    s2_rsp_free,
     rd_ready,
     rd_rsp_valid,
     rd_rsp_ctx,
-    rd_rsp_data,
+    rd_rsp_free,
     rd_rsp_poison,
     ad_ready,
     ad_rsp_valid,
     ad_rsp_ctx,
     ad_rsp_status,
     sdn_bc_valid,
-    sdn_bc_desc,
+    sdn_bc_free,
     sdn_bc_epoch,
     sdn_bc_first,
     sdn_bc_last,
-    sdn_bc_single
+    sdn_bc_single,
+    watch_pick
 );
 
-  localparam NUM_SLICES = 1;
+  parameter NUM_SLICES = 1;
+  parameter CHECK = 0;
+
   localparam NUM_WALKERS = 2;
   localparam NUM_IDS = 8;
-  localparam USED_IDS = 2;
   localparam BATCH_MAX = 2;
 
   `include "pst_defs.vh"
+  `include "pst_inv_match.vh"
 
+  // Property selection
+  localparam CHECK_OWNED = 0;
+  localparam CHECK_ONCE = 1;
+  localparam CHECK_BOUND = 2;
+
+  // Walk limit and answer bounds of the specification
   localparam [CSR_TIMEOUT_W-1:0] TIMEOUT = 20'd4;
+  localparam T_END = 8 * NUM_WALKERS + 32;
+  localparam WALK_BOUND = TIMEOUT + T_END;
+  localparam STALE_BOUND = 2 * WALK_BOUND;
+  localparam LEFT_W = 8;
+
+  // Free bits of the cut inputs
+  localparam REQ_FREE_W = 13;
+  localparam DESC_FREE_W = 16;
+  localparam S1_FREE_W = 10;
+  localparam S2_FREE_W = 10;
+  localparam INV_FREE_W = 8;
 
   input clk;
   input rst_n;
   input [NUM_SLICES-1:0] wreq_valid;
-  input [NUM_SLICES*WREQ_W-1:0] wreq;
-  input [S1R_W_TOTAL-1:0] s1_rsp;
-  input [S2R_W_TOTAL-1:0] s2_rsp;
+  input [NUM_SLICES*REQ_FREE_W-1:0] wreq_free;
+  input [S1_FREE_W-1:0] s1_rsp_free;
+  input [S2_FREE_W-1:0] s2_rsp_free;
   input rd_ready;
   input rd_rsp_valid;
   input [WCTX_W-1:0] rd_rsp_ctx;
-  input [DESC_W-1:0] rd_rsp_data;
+  input [DESC_FREE_W-1:0] rd_rsp_free;
   input rd_rsp_poison;
   input ad_ready;
   input ad_rsp_valid;
   input [WCTX_W-1:0] ad_rsp_ctx;
   input [AD_ST_W-1:0] ad_rsp_status;
   input sdn_bc_valid;
-  input [INVD_W-1:0] sdn_bc_desc;
+  input [INV_FREE_W-1:0] sdn_bc_free;
   input [EPOCH_W-1:0] sdn_bc_epoch;
   input sdn_bc_first;
   input sdn_bc_last;
   input sdn_bc_single;
+  input watch_pick;
+
+  // Place the free bits of a request in the fields that steer a walk
+  function automatic [WREQ_W-1:0] pst_cut_request;
+    input [REQ_FREE_W-1:0] free;
+    begin
+      pst_cut_request = {WREQ_W{1'b0}};
+      pst_cut_request[MREQ_MQID_LSB] = free[0];
+      pst_cut_request[MREQ_VPN_LSB] = free[1];
+      pst_cut_request[MREQ_VPN_LSB+18] = free[2];
+      pst_cut_request[MREQ_ACC_LSB+:ACC_W] = free[3+:2];
+      pst_cut_request[MREQ_USER_LSB] = free[5];
+      pst_cut_request[MREQ_CORE_LSB] = free[6];
+      pst_cut_request[MREQ_CTX_LSB+CTX_MODE_LSB+:MODE_W] = free[7+:2];
+      pst_cut_request[MREQ_CTX_LSB+CTX_VMID_LSB] = free[9];
+      pst_cut_request[MREQ_CTX_LSB+CTX_TAGID_LSB] = free[10];
+      pst_cut_request[MREQ_CTX_LSB+CTX_S1ROOT_LSB] = free[11];
+      pst_cut_request[MREQ_CTX_LSB+CTX_S2ROOT_LSB] = free[12];
+    end
+  endfunction
+
+  // Spread the other free bits over the fields that steer a walk
+  reg [NUM_SLICES*WREQ_W-1:0] wreq;
+  reg [DESC_W-1:0] rd_rsp_data;
+  reg [S1R_W_TOTAL-1:0] s1_rsp;
+  reg [S2R_W_TOTAL-1:0] s2_rsp;
+  reg [INVD_W-1:0] sdn_bc_desc;
+  integer cut_i;
+
+  always @(*) begin
+    for (cut_i = 0; cut_i < NUM_SLICES; cut_i = cut_i + 1)
+      wreq[cut_i*WREQ_W+:WREQ_W] = pst_cut_request(wreq_free[cut_i*REQ_FREE_W+:REQ_FREE_W]);
+
+    rd_rsp_data = {DESC_W{1'b0}};
+    rd_rsp_data[11:0] = rd_rsp_free[11:0];
+    rd_rsp_data[13] = rd_rsp_free[12];
+    rd_rsp_data[21] = rd_rsp_free[13];
+    rd_rsp_data[48] = rd_rsp_free[14];
+    rd_rsp_data[63] = rd_rsp_free[15];
+
+    s1_rsp = {S1R_W_TOTAL{1'b0}};
+    s1_rsp[S1R_HIT_LSB] = s1_rsp_free[0];
+    s1_rsp[S1R_LEVEL_LSB+:2] = s1_rsp_free[1+:2];
+    s1_rsp[S1R_S2BLK_LSB] = s1_rsp_free[3];
+    s1_rsp[S1R_W_LSB] = s1_rsp_free[4];
+    s1_rsp[S1R_U_LSB] = s1_rsp_free[5];
+    s1_rsp[S1R_NX_LSB] = s1_rsp_free[6];
+    s1_rsp[S1R_S2PERM_LSB+:3] = s1_rsp_free[7+:3];
+
+    s2_rsp = {S2R_W_TOTAL{1'b0}};
+    s2_rsp[S2R_NHIT_LSB] = s2_rsp_free[0];
+    s2_rsp[S2R_NSIZE_LSB+:SIZE_W] = s2_rsp_free[1+:2];
+    s2_rsp[S2R_NPERM_LSB+:3] = s2_rsp_free[3+:3];
+    s2_rsp[S2R_NMT_LSB] = s2_rsp_free[6];
+    s2_rsp[S2R_WHIT_LSB] = s2_rsp_free[7];
+    s2_rsp[S2R_WLEVEL_LSB+:2] = s2_rsp_free[8+:2];
+
+    sdn_bc_desc = {INVD_W{1'b0}};
+    sdn_bc_desc[INVD_TYPE_LSB+:INV_TYPE_W] = sdn_bc_free[0+:4];
+    sdn_bc_desc[INVD_PAGE_LSB] = sdn_bc_free[4];
+    sdn_bc_desc[INVD_PAGE_LSB+18] = sdn_bc_free[5];
+    sdn_bc_desc[INVD_TAGID_LSB] = sdn_bc_free[6];
+    sdn_bc_desc[INVD_VMID_LSB] = sdn_bc_free[7];
+  end
 
   wire [NUM_SLICES-1:0] wreq_ready;
   wire [NUM_SLICES-1:0] wrsp_valid;
@@ -164,8 +248,8 @@ module pst_walk_formal (
   reg [NUM_WALKERS-1:0] ad_stale_q;
   wire rd_take = rd_valid && rd_ready;
   wire ad_take = ad_valid && ad_ready;
-
   integer ctx_i;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_out_q   <= {NUM_WALKERS{1'b0}};
@@ -241,45 +325,99 @@ module pst_walk_formal (
 
   // Requests waiting for their result, by slice and MSHR ID
   reg [NUM_SLICES*NUM_IDS-1:0] pend_q;
+  reg [NUM_SLICES*NUM_IDS-1:0] done_q;
   wire [NUM_SLICES-1:0] req_take = wreq_valid & wreq_ready;
-
   integer slice_i;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_q <= {(NUM_SLICES * NUM_IDS) {1'b0}};
+      done_q <= {(NUM_SLICES * NUM_IDS) {1'b0}};
     end else begin
       for (slice_i = 0; slice_i < NUM_SLICES; slice_i = slice_i + 1) begin
-        if (wrsp_valid[slice_i]) pend_q[slice_i*NUM_IDS+wrsp_mshr] <= 1'b0;
-        if (req_take[slice_i])
+        if (wrsp_valid[slice_i]) begin
+          pend_q[slice_i*NUM_IDS+wrsp_mshr] <= 1'b0;
+          done_q[slice_i*NUM_IDS+wrsp_mshr] <= 1'b1;
+        end
+        if (req_take[slice_i]) begin
           pend_q[slice_i*NUM_IDS+wreq[slice_i*WREQ_W+MREQ_MQID_LSB+:MSHR_ID_W]] <= 1'b1;
+          done_q[slice_i*NUM_IDS+wreq[slice_i*WREQ_W+MREQ_MQID_LSB+:MSHR_ID_W]] <= 1'b0;
+        end
       end
     end
   end
 
-  // Slices never reuse an MSHR ID that waits for its result, and use IDs 0 and 1
+  // Watch one request, picked freely at its acceptance, until its result
+  reg watch_q;
+  reg watch_used_q;
+  reg [NUM_SLICES-1:0] watch_slice_q;
+  reg [MSHR_ID_W-1:0] watch_id_q;
+  reg [REQ_FREE_W-1:0] watch_req_q;
+  reg [LEFT_W-1:0] left_q;
+  wire [WREQ_W-1:0] watch_word = pst_cut_request(watch_req_q);
+  wire watch_stale = watch_q && sdn_bc_valid && pst_inv_stales_walk(
+      sdn_bc_desc,
+      watch_word[MREQ_CTX_LSB+CTX_MODE_LSB+:MODE_W],
+      watch_word[MREQ_CTX_LSB+CTX_VMID_LSB+:VMID_W],
+      watch_word[MREQ_CTX_LSB+CTX_TAGID_LSB+:TAGID_W],
+      watch_word[MREQ_VPN_LSB+:PN_W]
+  );
+  wire watch_answer = |(wrsp_valid & watch_slice_q) && wrsp_mshr == watch_id_q;
+
+  // Count down from acceptance, and again from each descriptor that stales the walk
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_q <= 1'b0;
+      watch_used_q <= 1'b0;
+      watch_slice_q <= {NUM_SLICES{1'b0}};
+      watch_id_q <= {MSHR_ID_W{1'b0}};
+      watch_req_q <= {REQ_FREE_W{1'b0}};
+      left_q <= {LEFT_W{1'b0}};
+    end else begin
+      if (left_q != {LEFT_W{1'b0}}) left_q <= left_q - 1'b1;
+      if (watch_stale) left_q <= STALE_BOUND;
+      if (watch_q && watch_answer) watch_q <= 1'b0;
+      for (slice_i = 0; slice_i < NUM_SLICES; slice_i = slice_i + 1) begin
+        if (req_take[slice_i] && watch_pick && !watch_used_q) begin
+          watch_q <= 1'b1;
+          watch_used_q <= 1'b1;
+          watch_slice_q <= 1 << slice_i;
+          watch_id_q <= wreq[slice_i*WREQ_W+MREQ_MQID_LSB+:MSHR_ID_W];
+          watch_req_q <= wreq_free[slice_i*REQ_FREE_W+:REQ_FREE_W];
+          left_q <= WALK_BOUND;
+        end
+      end
+    end
+  end
+
+  // Slices never reuse an MSHR ID that waits for its result
   always @(*) begin
     for (slice_i = 0; slice_i < NUM_SLICES; slice_i = slice_i + 1) begin
       if (rst_n && req_take[slice_i])
         assume (!pend_q[slice_i*NUM_IDS+wreq[slice_i*WREQ_W+MREQ_MQID_LSB+:MSHR_ID_W]]);
-      assume (wreq[slice_i*WREQ_W+MREQ_MQID_LSB+:MSHR_ID_W] < USED_IDS);
     end
   end
 
-  // One result per cycle, only for a waiting request
+  // Check results against waiting requests
   reg rsp_owned;
+  reg rsp_first;
+  wire answer_due = !(watch_q && left_q == {LEFT_W{1'b0}});
+
   always @(*) begin
     rsp_owned = 1'b1;
+    rsp_first = ((wrsp_valid & (wrsp_valid - 1'b1)) == {NUM_SLICES{1'b0}});
     for (slice_i = 0; slice_i < NUM_SLICES; slice_i = slice_i + 1) begin
       if (wrsp_valid[slice_i] && !pend_q[slice_i*NUM_IDS+wrsp_mshr]) rsp_owned = 1'b0;
+      if (wrsp_valid[slice_i] && done_q[slice_i*NUM_IDS+wrsp_mshr]) rsp_first = 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (rst_n) begin
-      assert ((wrsp_valid & (wrsp_valid - 1'b1)) == {NUM_SLICES{1'b0}});
-      assert (rsp_owned);
+      if (CHECK == CHECK_OWNED) a_walk_owned : assert (rsp_owned);
+      if (CHECK == CHECK_ONCE) a_walk_once : assert (rsp_first);
+      if (CHECK == CHECK_BOUND) a_walk_bound : assert (answer_due);
     end
   end
-
 
 endmodule
