@@ -3,7 +3,7 @@
 module pst_walk_once_sva #(
     parameter NUM_SLICES = 4,
     parameter NUM_WALKERS = 8,
-    parameter ONCE_END_CYCLES = 24
+    parameter ONCE_END_CYCLES = 8 * NUM_WALKERS + 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,9 +23,11 @@ module pst_walk_once_sva #(
   localparam NUM_IDS = 8;
   localparam AGE_W = 24;
 
-  // Requests waiting for their result, with their age
+  // Requests waiting for their result, with their age and allowed age
   logic [NUM_SLICES*NUM_IDS-1:0] once_pend;
   logic [AGE_W-1:0] once_age[NUM_SLICES*NUM_IDS];
+  logic [AGE_W-1:0] once_limit[NUM_SLICES*NUM_IDS];
+  logic [CSR_TIMEOUT_W-1:0] once_timeout[NUM_SLICES*NUM_IDS];
   logic [WREQ_W-1:0] once_req[NUM_SLICES*NUM_IDS];
   logic [NUM_SLICES*NUM_IDS-1:0] once_stale;
 
@@ -42,18 +44,30 @@ module pst_walk_once_sva #(
     end
   end
 
+  // Keep the largest walk limit in force while a request waits, and a zero for good
+  function automatic logic [CSR_TIMEOUT_W-1:0] once_widen(input logic [CSR_TIMEOUT_W-1:0] held);
+    if (held == '0 || csr_walk_timeout == '0) return '0;
+    return (csr_walk_timeout > held) ? csr_walk_timeout : held;
+  endfunction
+
   // Count each request from its acceptance or from the last descriptor that stales it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       once_pend <= '0;
       for (int i = 0; i < NUM_SLICES * NUM_IDS; i++) begin
         once_age[i] <= '0;
+        once_limit[i] <= '0;
+        once_timeout[i] <= '0;
         once_req[i] <= '0;
       end
     end else begin
       for (int i = 0; i < NUM_SLICES * NUM_IDS; i++) begin
         if (once_pend[i] && once_age[i] != '1) once_age[i] <= once_age[i] + 1'b1;
-        if (once_pend[i] && once_stale[i]) once_age[i] <= 1;
+        if (once_pend[i]) once_timeout[i] <= once_widen(once_timeout[i]);
+        if (once_pend[i] && once_stale[i]) begin
+          once_age[i]   <= 1;
+          once_limit[i] <= 2;
+        end
       end
       for (int s = 0; s < NUM_SLICES; s++) begin
         if (wrsp_valid[s]) begin
@@ -62,8 +76,10 @@ module pst_walk_once_sva #(
         end
         if (wreq_valid[s] && wreq_ready[s]) begin
           once_pend[s*NUM_IDS+wreq[s*WREQ_W+:MSHR_ID_W]] <= 1'b1;
-          once_age[s*NUM_IDS+wreq[s*WREQ_W+:MSHR_ID_W]]  <= 1;
-          once_req[s*NUM_IDS+wreq[s*WREQ_W+:MSHR_ID_W]]  <= wreq[s*WREQ_W+:WREQ_W];
+          once_age[s*NUM_IDS+wreq[s*WREQ_W+:MSHR_ID_W]] <= 1;
+          once_limit[s*NUM_IDS+wreq[s*WREQ_W+:MSHR_ID_W]] <= 1;
+          once_timeout[s*NUM_IDS+wreq[s*WREQ_W+:MSHR_ID_W]] <= csr_walk_timeout;
+          once_req[s*NUM_IDS+wreq[s*WREQ_W+:MSHR_ID_W]] <= wreq[s*WREQ_W+:WREQ_W];
         end
       end
     end
@@ -72,26 +88,27 @@ module pst_walk_once_sva #(
   // Check every result against a waiting request
   logic once_owned;
   logic once_fresh;
-  logic [AGE_W-1:0] once_oldest;
+  logic once_due;
+  logic [AGE_W-1:0] once_walk;
 
   always_comb begin
-    once_owned  = 1'b1;
-    once_fresh  = 1'b1;
-    once_oldest = '0;
+    once_owned = 1'b1;
+    once_fresh = 1'b1;
+    once_due   = 1'b1;
     for (int s = 0; s < NUM_SLICES; s++) begin
       if (wrsp_valid[s] && !once_pend[s*NUM_IDS+wrsp_mshr]) once_owned = 1'b0;
       if (wreq_valid[s] && wreq_ready[s] && once_pend[s*NUM_IDS+wreq[s*WREQ_W+:MSHR_ID_W]])
         once_fresh = 1'b0;
     end
     for (int i = 0; i < NUM_SLICES * NUM_IDS; i++) begin
-      if (once_pend[i] && once_age[i] > once_oldest) once_oldest = once_age[i];
+      once_walk = AGE_W'(once_timeout[i]) + AGE_W'(ONCE_END_CYCLES);
+      if (once_pend[i] && once_timeout[i] != '0 && once_age[i] > once_limit[i] * once_walk)
+        once_due = 1'b0;
     end
   end
 
-  // Bound a walk by twice the timeout plus the end latency, because a walk that
-  // an invalidation stales runs to its outcome before it starts again
-  wire [AGE_W-1:0] once_bound = AGE_W'(2 * (csr_walk_timeout + ONCE_END_CYCLES));
-
+  // Allow one walk from acceptance, and two from a descriptor that stales the walk,
+  // because the stale attempt runs to its outcome before the walk starts again
   a_once_one_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wrsp_valid));
   a_once_owned :
@@ -99,8 +116,7 @@ module pst_walk_once_sva #(
   a_once_fresh :
   assert property (@(posedge clk) disable iff (!rst_n) once_fresh);
   a_once_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (csr_walk_timeout == '0) || (once_oldest <= once_bound));
+  assert property (@(posedge clk) disable iff (!rst_n) once_due);
 
 endmodule
 
