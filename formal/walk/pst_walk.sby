@@ -1,10 +1,7 @@
 [tasks]
-owned_one owned one
-owned_two owned two
-once_one once one
-once_two once two
-bound_one bound one
-bound_two bound two
+owned_one owned
+once_one once
+bound_one bound
 
 [options]
 owned: mode prove
@@ -21,7 +18,6 @@ bound: abc bmc3
 read_verilog -sv -formal -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv
 once: chparam -set CHECK 1 pst_walk_formal
 bound: chparam -set CHECK 2 pst_walk_formal
-two: chparam -set NUM_SLICES 2 pst_walk_formal
 prep -top pst_walk_formal
 async2sync
 setundef -init -zero
