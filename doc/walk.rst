@@ -359,15 +359,18 @@ held-update and update-timeout paths are reached only through that stall.
 Exactly-once proof
 ~~~~~~~~~~~~~~~~~~
 
-``formal/walk/pst_walk.sby`` checks with SymbiYosys that the walker answers
-each accepted request once. The harness ``pst_walk_formal.sv`` builds
-``pst_walk`` with two walk contexts and one slice and reads only the unit's
-ports, so the proof uses no internal signal. Descriptor data, walk-cache
-answers and the times of every memory and update response are free. The
-other inputs keep the contracts of the unit-interface guide:
+``formal/walk/pst_walk.sby`` (one slice) and ``pst_walk_two.sby`` (two
+slices) prove with SymbiYosys that the walker answers
+no request twice and none without a request, without a depth bound, and
+checks the answer bound to a fixed depth. The harness
+``pst_walk_formal.sv`` builds ``pst_walk`` with two walk contexts and one or
+two slices and reads only the unit's ports, so the proof uses no internal
+signal. The memory port and the update engine answer after any number of
+cycles or never, and the walk caches answer in their fixed ``PWC_LAT``
+cycles with free content. The other inputs keep the contracts of the
+unit-interface guide:
 
-* The slice never reuses an MSHR ID that waits for its result, and it uses
-  IDs 0 and 1.
+* The slice never reuses an MSHR ID that waits for its result.
 * The memory port answers only a read that it accepted and that was not
   cancelled, and the update engine answers only an update in the same way.
   ``ABORTED`` comes only for a context whose ``stale`` output was high while
@@ -377,36 +380,144 @@ other inputs keep the contracts of the unit-interface guide:
   previous one and while ``old_fill`` was low in the two cycles before.
 * Reset may be asserted in any cycle, and ``csr_walk_timeout`` is 4.
 
+To keep the state space small, the harness drives only the input bits that
+steer a walk and ties the others to zero:
+
 .. list-table::
    :header-rows: 1
-   :widths: 12 26 62
+   :widths: 20 80
+
+   * - Input
+     - Free bits
+   * - ``wreq``
+     - MSHR ID bit 0 (IDs 0 and 1), VPN bits 0 and 18, access type, user,
+       core bit 0, mode, VMID bit 0, tag ID bit 0 and bit 0 of each root
+   * - ``rd_rsp_data``
+     - Bits 11:0, 13, 21, 48 and 63, which reach every flag, a misaligned
+       large leaf, a reserved bit and NX
+   * - ``s1_rsp``
+     - Hit, level, ``s2blk``, W, U, NX and the stage-2 permissions
+   * - ``s2_rsp``
+     - NTLB hit, size, permissions and memory-type bit 0, S2WC hit and level
+   * - ``sdn_bc_desc``
+     - Type, page bits 0 and 18, tag ID bit 0 and VMID bit 0
+
+Every register also starts at zero before the first reset
+(``setundef -init -zero``), so the power-up value of a data register that
+has no reset is not covered. Values that earlier walks leave in such a
+register across a reset in mid-walk are covered.
+
+Each task asserts one property, named after the task:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
 
    * - Task
      - Engine
-     - Properties
-   * - (single task)
-     - ``smtbmc yices``, bounded, depth 23
-     - At most one result per cycle, and a result only for a request that
-       waits for it, so no request is answered twice and none is answered
-       without a request
+     - Property
+   * - ``owned_one``, ``owned_two``
+     - ``abc pdr``, unbounded
+     - ``a_walk_owned``: every result names a slice and MSHR ID whose
+       request waits for its result
+   * - ``once_one``, ``once_two``
+     - ``abc pdr``, unbounded
+     - ``a_walk_once``: at most one result per cycle, and no second result
+       for a request
+   * - ``bound_one``, ``bound_two``
+     - ``abc bmc3``, bounded, depth 60
+     - ``a_walk_bound``: one request, picked freely at its acceptance, is
+       answered within the bound below
 
-The proof is bounded, and its depth is short against a walk. A cover run
-reached a timeout result 12 cycles after reset and a fault 17 cycles after
-reset, so 23 cycles hold the first result of each context and a second
-request to a context whose walk timed out, but not two walks that both read
-their tables. An unbounded run of the
-same properties with ``abc pdr`` did not finish, and the answer bound is not
-proved. Run the proof with ``sby -f pst_walk.sby`` in ``formal/walk``
-(``make formal``).
+The answer bound is the one of the specification (section Walk timeout). A
+request is answered within ``WALK_TIMEOUT + T_end`` cycles of its acceptance,
+where ``T_end = 8 * NUM_WALKERS + 32``. A descriptor that makes the walk
+stale in a later cycle extends this to ``2 * (WALK_TIMEOUT + T_end)`` cycles
+from the last such descriptor. With the proof's limit of 4 and two contexts
+these are 52 and 104 cycles.
+
+An unbounded run of ``a_walk_bound`` with ``abc pdr`` reached frame 55 and
+was stopped undecided after 25 minutes of wall time on a loaded machine, so
+the bound is checked to depth 60 instead. That depth holds a request accepted in the first six cycles after
+reset, with the other context busy and reads held or answered at any time,
+but not a walk restarted by an invalidation, whose allowance of 104 cycles
+is longer than the depth. The proof therefore shows the answer bound only
+for early requests. The simulation checker below checks it for every request
+in the walker and top-level testbenches.
+
+The walk limit of 4 is shorter than most walks. A cover run at this limit
+reached a timeout result 12 cycles after reset and no translation within 25
+cycles, where it was stopped, so the proofs mostly see walks that end by
+timeout or by a fault, and translations are checked by simulation.
+
+Run one task with ``sby -f pst_walk.sby owned_one`` or
+``sby -f pst_walk_two.sby owned_two`` (or any other task of the file) in
+``formal/walk``. ``make formal`` runs the three tasks of each file in
+parallel, with a limit of 1,200 seconds per file. The times below are from
+tasks started one or two at a time with ``sby`` on a machine shared with
+other jobs, where processor time is the figure that SymbiYosys reports. The
+wall time of ``owned_two`` there was longer than the limit of ``make formal``,
+so a heavily loaded machine can make that target fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Task
+     - Result
+     - Wall time
+     - Processor time
+   * - ``owned_one``
+     - Pass
+     - 819 s
+     - 209 s
+   * - ``once_one``
+     - Pass
+     - 733 s
+     - 110 s
+   * - ``bound_one``
+     - Pass
+     - 309 s
+     - 78 s
+   * - ``owned_two``
+     - Pass
+     - 1,517 s
+     - 296 s
+   * - ``once_two``
+     - Pass
+     - 884 s
+     - 145 s
+   * - ``bound_two``
+     - Pass
+     - 704 s
+     - 100 s
+
+The proofs were also run against planted bugs, each applied to a copy of the
+walker RTL and never to the product. These are deliberate test bugs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - File
+     - Change
+     - Failing task and property
+   * - ``rtl/pst_walk_out.v``
+     - The result of MSHR ID 1 is dropped, while its context goes on
+     - ``bound_one``, ``a_walk_bound`` at step 56
+   * - ``rtl/pst_walk_ctl.v``
+     - A fault or error result leaves its context in ``PH_DONE``, so it is
+       sent again
+     - ``once_one``, ``a_walk_once`` at step 13
+   * - ``rtl/pst_walk_ctl.v``
+     - A result that is not an error is never offered to the result port
+     - ``bound_one``, ``a_walk_bound`` at step 56
 
 The checker ``pst_walk_once_sva`` states the same properties as concurrent
-assertions and is bound to ``pst_walk`` in the walker testbench. It also
-checks an answer bound of ``2 * (csr_walk_timeout + 24)`` cycles from a
-request's acceptance or from the last descriptor that stales its walk, while
-the timeout is not zero. The factor of two allows for a walk that an
-invalidation stales, which runs to its outcome before it starts again. The
-end latency of 24 cycles is an allowance chosen for the checker, not a figure
-of the specification.
+assertions. It is bound to ``pst_walk`` in the walker testbench and in the
+top-level testbench, and checks the bound of the specification with the
+largest ``csr_walk_timeout`` in force while the request waits. A request that
+waited while the limit was 0 is not checked against the bound.
 
 Results
 -------
