@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Builds and runs every test listed in the tests.txt files under dv/.
 # Usage: scripts/run_tests.sh [filter]; PST_TEST_DIR sets the work folder, PST_JOBS the job count,
-# PST_COVERAGE=1 builds with line, branch, expression and cover-point coverage,
+# PST_COVERAGE=1 builds with line, branch and expression coverage of the RTL and cover points,
 # PST_COVERAGE_TOGGLE=1 adds toggle coverage, and PST_COVERAGE_POINTS_ONLY names builds
 # ("tbdir top params", an extended regular expression) that count cover points only
 set -u
@@ -62,14 +62,17 @@ take_slot() {
 # Build one testbench configuration
 build_one() {
   local tbdir=$1 top=$2 params=$3
-  local obj gparams="" extra=() start slot try rc
+  local obj gparams="" extra=() start slot try rc cpu TIMEFORMAT="%U %S"
   obj=$(objdir "$tbdir" "$top" "$params")
-  [ "$params" != "-" ] && gparams=$(echo "$params" | tr ',' '\n' | sed 's/^/-G/' | tr '\n' ' ')
+  # Give each parameter as a define too (NUM_CORES=2 as PST_TB_NUM_CORES_2), so that a
+  # testbench can bind a checker in one build only
+  [ "$params" != "-" ] && gparams=$(echo "$params" | tr ',' '\n' |
+    sed 's/^\(.*\)=\(.*\)$/-G\1=\2 +define+PST_TB_\1_\2/' | tr '\n' ' ')
   if [ "$coverage" = 1 ]; then
-    extra=(--coverage-line --coverage-user --coverage-expr)
+    extra=(--coverage-line --coverage-user --coverage-expr dv/coverage.vlt)
     [ "${PST_COVERAGE_TOGGLE:-0}" = 1 ] && extra+=(--coverage-toggle)
     [ -n "${PST_COVERAGE_POINTS_ONLY:-}" ] && echo "$tbdir $top $params" |
-      grep -qE "$PST_COVERAGE_POINTS_ONLY" && extra=(--coverage-user)
+      grep -qE "$PST_COVERAGE_POINTS_ONLY" && extra=(--coverage-user dv/coverage.vlt)
     grep -qE 'pst_full\.f|pst_top\.v' "$tbdir/tb.f" && extra+=("$cover_file")
   fi
   slot=$(take_slot)
@@ -79,10 +82,10 @@ build_one() {
     [ "$try" = 2 ] && rm -rf "$obj"
     # Optimize the per-cycle code only: the run-once code of a coverage build (its point
     # tables) takes gcc twenty times longer at -O1 than at the default -O0
-    verilator --binary --timing --assert -j 3 -O1 -Wno-fatal -Wno-lint -Wno-style \
+    { time verilator --binary --timing --assert -j 3 -O1 -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique "${extra[@]}" \
       -MAKEFLAGS OPT_FAST=-O1 --top-module "$top" $gparams \
-      -f "$tbdir/tb.f" -Mdir "$obj" -o sim >"$obj.build.log" 2>&1
+      -f "$tbdir/tb.f" -Mdir "$obj" -o sim >"$obj.build.log" 2>&1; } 2>"$obj.cpu"
     rc=$?
     [ $rc -eq 0 ] && break
     # Retry once after the compiler was killed for memory
@@ -92,7 +95,8 @@ build_one() {
   rmdir "$build/.slot$slot"
   if [ $rc -eq 0 ]; then
     echo ok >"$obj.built"
-    echo "   built $tbdir $top ($params) in $(($(date +%s) - start)) s"
+    cpu=$(awk '{printf "%.0f", $1 + $2}' "$obj.cpu")
+    echo "   built $tbdir $top ($params) in $(($(date +%s) - start)) s, $cpu processor-s"
   else
     echo fail >"$obj.built"
     echo "build failed: $tbdir $top ($params), log $obj.build.log"
@@ -102,7 +106,7 @@ build_one() {
 # Run one test and record its outcome
 run_one() {
   local name=$1 tbdir=$2 top=$3 params=$4 plusargs=$5
-  local obj log pa="" rc cov=() start
+  local obj log pa="" rc cov=() start TIMEFORMAT="%U %S"
   obj=$(objdir "$tbdir" "$top" "$params")
   log="$build/$name.log"
   rm -f "$build/cov/$name.dat"
@@ -110,7 +114,8 @@ run_one() {
   start=$(date +%s)
   if [ "$(cat "$obj.built" 2>/dev/null)" = ok ]; then
     [ "$plusargs" != "-" ] && pa=$(echo "$plusargs" | tr ',' ' ')
-    timeout 1800 "$obj/sim" +verilator+rand+reset+2 +verilator+seed+1 $pa "${cov[@]}" >"$log" 2>&1
+    { time timeout 1800 "$obj/sim" +verilator+rand+reset+2 +verilator+seed+1 $pa "${cov[@]}" \
+      >"$log" 2>&1; } 2>"$log.cpu"
     rc=$?
   else
     echo "build failed" >"$log"
@@ -123,7 +128,8 @@ run_one() {
   else
     echo fail >"$log.result"
   fi
-  echo "done $name ($(cat "$log.result"), $(($(date +%s) - start)) s)"
+  echo "done $name ($(cat "$log.result"), $(($(date +%s) - start)) s," \
+    "$(awk '{printf "%.1f", $1 + $2}' "$log.cpu" 2>/dev/null || echo 0) processor-s)"
 }
 # Let every job build, so no job waits idle for a slot
 build_slots=$jobs
