@@ -514,7 +514,7 @@ walker RTL and never to the product. These are deliberate test bugs:
    * - ``rtl/pst_walk_ctl.v``
      - A fault or error result leaves its context in ``PH_DONE``, so it is
        sent again
-     - ``once_one``, ``a_walk_once`` at step 13
+     - ``once_one``, ``a_walk_once`` at step 14
    * - ``rtl/pst_walk_ctl.v``
      - A result that is not an error is never offered to the result port
      - ``bound_one``, ``a_walk_bound`` at step 56
