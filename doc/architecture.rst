@@ -203,12 +203,19 @@ reset and a whole-slice clear take one cycle. The pipeline has four stages:
 - S3 returns the hit or hands the miss to an MSHR.
 
 A hit that fails the request's permission check or dirty rule is handled as a
-miss. The eight MSHRs merge on context and VPN until their first walk result,
-keep serving hits meanwhile, and send one walk request each. A walk result is
-written under the epoch rule and forwarded to all waiters. A fault or error
-goes only to waiters with the walk's access type and privilege, and the MSHR
-walks again for the others. Because an MSHR takes no new waiter after its
-first result, it makes at most six walks, one per access type and privilege.
+miss. The eight MSHRs merge on context and VPN until their first accepted
+walk result, keep serving hits meanwhile, and send one walk request each. A
+walk result is written under the epoch rule and forwarded to all waiters. A
+fault or error goes only to waiters with the walk's access type and
+privilege, and the MSHR walks again for the others. An MSHR whose
+translation is about to be written keeps taking misses of its page until two
+cycles after the write, when every lookup that read the set earlier has
+passed S3. Such a miss joins the held translation if it passes the miss's
+permission check, so it never walks a second time. Outside that window an
+MSHR takes no new waiter after its first result, so it makes at most six
+walks, one per access type and privilege. A miss that cannot join takes its
+own MSHR, which writes nothing while another MSHR of its page may still
+write, so one page never occupies two ways.
 A splintered result (guest page larger than the combined page) is forwarded
 but never written, because its fragments would sit in sets that a by-VA probe
 cannot find. Victims are chosen by tree PLRU within the 4 KiB ways.

@@ -591,16 +591,19 @@ The bound uses these terms.
    * - ``K``
      - Walks that one MSHR can make. A fault or an error answers only the
        waiters of the walk's access type and privilege, and the MSHR walks
-       again for the others. An MSHR takes no new waiter after its first
-       result.
+       again for the others. After its first accepted result an MSHR takes
+       new waiters only in its fill window, and only those that its
+       translation already answers.
      - 6 (three access types, two privileges)
    * - ``F``
      - Cycles to pass one walk result to every waiter, one waiter at a time
        in round-robin order, each waiting for a return slot in the crossbar
      - ``NUM_WAITERS * (NUM_SLICES + 4)``
    * - ``M``
-     - Longest time an MSHR stays busy, fills included
-     - ``K * (W + F) + 3 * NUM_MSHRS``
+     - Longest time an MSHR stays busy, fills included. The fill window
+       takes joins until two cycles after the fill, and the last joined
+       waiter's forward and the release add one cycle more.
+     - ``K * (W + F) + 3 * NUM_MSHRS + 3``
    * - ``A``
      - Misses that can be ahead of the lookup in its slice: one from each
        other TLB granted by the crossbar's round robin, the input queue, the
@@ -1359,9 +1362,11 @@ that completed before the request was accepted.
        still merges into an MSHR of the same page whose first walk is
        outstanding. Each is answered within the bound of `Answer time`_.
    * - Miss to a page whose MSHR already has its first result
-     - The miss does not merge. It takes its own MSHR and walk, and the page
-       may then be written into two ways of the set, of which the lower one
-       is used.
+     - While the MSHR's translation waits to be written, and for two cycles
+       after, the miss is answered with that translation and makes no walk,
+       if the translation passes the miss's permission check. Otherwise it
+       takes its own walk, whose result is returned but written only when no
+       other walk of the page can still write.
    * - Lookup and invalidation
      - A lookup accepted after the cycle of ``inv_done`` never gets a covered
        translation. One accepted earlier may get either.

@@ -159,11 +159,42 @@ Misses
 ~~~~~~
 
 A miss merges into the MSHR whose key is equal (the whole context record,
-roots included, and the 4 KiB VPN) while that MSHR's first walk is
-outstanding, or allocates a new one. The requester is recorded as a waiter.
-An MSHR takes no new waiter once its first walk result has arrived, so the
-walks it makes are bounded by the access types and privileges of the waiters
-it already holds.
+roots included, and the 4 KiB VPN) while that MSHR has no accepted walk
+result, or allocates a new one. The requester is recorded as a waiter. A
+result that fails the epoch check leaves the MSHR open while it walks again.
+
+An accepted translation that will be written into a 4 KiB way opens the
+MSHR's fill window. The window lasts until two cycles after the fill is
+written, so it covers every lookup that read the set before the write. A
+miss of the same key that reaches S3 in the window joins the MSHR as a
+waiter when the held translation passes the permission check that S2 applies
+to a hit. The waiter is eligible at once, so the join adds no walk. A fill
+that the epoch check drops at the write closes the window at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Miss in S3 in cycle ``s``, result in ``r``, fill written in ``f``
+     - Outcome
+   * - ``s <= r``
+     - Merges before the result
+   * - ``r + 1 <= s <= f + 2``
+     - Joins the held translation, or takes its own MSHR if the permission
+       check fails
+   * - ``s >= f + 4``
+     - Read the written entry, so it hits, or fails the permission check,
+       clears the way and walks
+
+No lookup is in S3 in cycle ``f + 3``, because the fill holds S0 in cycle
+``f``. Outside the window an MSHR takes no new waiter once it has an accepted
+result, so the walks it makes are bounded by the access types and privileges
+of the waiters it already holds.
+
+A miss that cannot join takes its own MSHR. That MSHR is marked no-fill when
+another MSHR of the same key may still write the array (one that is walking,
+in its window, or holding a fault or error with waiters left to walk for).
+A no-fill MSHR forwards its result to its waiters and writes nothing, so a
+page is written by one MSHR at a time and never held in two ways.
 
 A miss that cannot merge and finds no MSHR free for it is parked at the tail
 of the park queue, which holds the full request. Only the head of the queue
@@ -190,7 +221,7 @@ behind the others.
      - First in, first out, full request kept
 
 The head enters S0 at the parked-miss priority when an MSHR is free, or when
-an MSHR of its key still takes merges (found one cycle ahead). At S2 and S3
+an MSHR of its key would take it as a waiter (found one cycle ahead). At S2 and S3
 it is an ordinary lookup. A hit returns, a merge takes a waiter and a miss
 allocates a free MSHR, and in each case the head leaves the queue. A hit that
 a filter, a probe or a permission check turns into a miss allocates like any
@@ -226,7 +257,9 @@ checks that a new miss never allocates an MSHR kept for the parked misses.
 The filter check in S1 uses the filter slots as they are in S1. At S2 a
 covered entry counts only for a filter that was active in S1 and still is,
 and a lookup misses in every way when a filter was installed while it was in
-S1.
+S1. A lookup clears every valid way whose tag it matched but could not use
+because of a filter, as the sweep would, so that the walk that follows does
+not write a second copy of the page.
 
 A walk result is accepted for MSHR ``m`` only while ``m`` waits for it. A
 translation is checked against the slice's epoch with ``pst_epoch_accept``.
@@ -358,7 +391,12 @@ same cycle. Every returned translation that the requester's epoch rule would
 accept must equal the current table entry. Every fault must reach only
 requests of the walk's access type and privilege, and every walk result must
 reach only requests of its own key. The checkers ``pst_l2slice_sva`` and
-``pst_xbar_sva`` are bound in both testbenches.
+``pst_xbar_sva`` are bound in both testbenches. ``pst_l2_dupway_sva`` keeps a
+copy of the 4 KiB tags from the RAM write port and, one cycle after each
+4 KiB write, compares the written way with the other valid 4 KiB ways of that
+set only. It fails when two valid ways hold the same tag (mode, VMID, tag
+ID, stage-1 root, global bit and VPN). It is bound in the slice testbenches
+and in the top-level testbench.
 
 .. list-table::
    :header-rows: 1
@@ -404,6 +442,12 @@ reach only requests of its own key. The checkers ``pst_l2slice_sva`` and
    * - ``l2slice_replace``
      - Six pages filling one set's 4 KiB ways, then six fills into the full
        set that keep the most recently used page
+   * - ``l2slice_window``
+     - A second miss for a page in S3 in every cycle from before its walk
+       result to after its fill window, of the same access type and of a
+       store that fails the permission check: no second walk for a miss
+       that can join, both misses answered with the table's translation
+       within the park and answer bounds
    * - ``l2sys_random``, ``l2sys_light``, ``l2sys_layout_random``
      - The crossbar and every slice together with a behavioural walker,
        exactly one correct fill per miss, L2-hit fill latency
@@ -442,7 +486,9 @@ Limitations
 -----------
 
 A corrupt entry that is never read again stays until the scrub reaches it.
-Parity detects single-bit flips only. The same page can be held in two 4 KiB
-ways when a second walk for it completes before the first entry is seen, and
-the lower way then wins. A miss that arrives after its page's MSHR has the first
-walk result walks again instead of merging.
+Parity detects single-bit flips only. A miss that arrives after a fault or
+error of its page's MSHR walks again in its own MSHR, which does not write
+the array while the first may. Two MSHR keys that differ only in the
+stage-2 root have the same L2 tag, so both can be written. A global page
+filled from two contexts with different tag IDs is held in two ways with
+different tags, and a lookup that hits both uses the lower way.
