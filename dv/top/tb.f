@@ -7,6 +7,7 @@ dv/sva/pst_l1tlb_sva.sv
 dv/tb/pst_tb_pkg.sv
 dv/tb/pst_tb_axi_mem.sv
 dv/sva/pst_top_sva.sv
+dv/sva/pst_l2_dupway_sva.sv
 dv/sva/pst_nostale_sva.sv
 dv/tb/pst_tb_flip.sv
 dv/tb/pst_tb_flip_entry.sv

@@ -7,6 +7,7 @@ rtl/pst_l2_mshr.v
 rtl/pst_l2slice.v
 rtl/pst_xbar.v
 dv/sva/pst_l2slice_sva.sv
+dv/sva/pst_l2_dupway_sva.sv
 dv/sva/pst_l2_mshr_sva.sv
 dv/sva/pst_xbar_sva.sv
 dv/sva/pst_xbar_once_sva.sv

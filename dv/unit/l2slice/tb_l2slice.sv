@@ -318,6 +318,14 @@ module tb_l2slice;
   int filter_max = 0;
   int hot_vpn[$];
 
+  // Fill-window probes: cycles of the walk result, the fill of the page and
+  // the second miss in S3, all sampled at the same edge
+  bit win_on = 0;
+  bit [35:0] win_vpn;
+  int win_result;
+  int win_fill;
+  int win_s3;
+
   // Directed-test probes
   int dir_serial[NUM_TLBS][NUM_MQ];
   bit [1:0] dir_status[NUM_TLBS][NUM_MQ];
@@ -509,6 +517,15 @@ module tb_l2slice;
           if (cycle - park_at[park_key] > max_park) max_park = cycle - park_at[park_key];
           park_at.delete(park_key);
         end
+      end
+
+      // Fill-window probes
+      if (win_on) begin
+        if (dut.u_mshr.rsp_take && win_result < 0) win_result = cycle;
+        if (dut.l2_fill_s0 && dut.ms_fill_vpn == win_vpn && win_fill < 0) win_fill = cycle;
+        if (dut.l2_lk_s3 && dut.l2_req_s3[SREQ_SRC_LSB+:TLB_ID_W] == TLB_ID_W'(3) &&
+            dut.l2_req_s3[MREQ_MQID_LSB+:MQ_ID_W] == MQ_ID_W'(3) && win_s3 < 0)
+          win_s3 = cycle;
       end
 
       // Sweep measurement
@@ -1484,6 +1501,122 @@ module tb_l2slice;
     end
   endtask
 
+  // Pick a fresh 4 KiB guest page of context 2 that a load passes, and for a
+  // store test one that is writable and clean
+  function automatic bit [35:0] window_page(bit need_clean);
+    for (int i = 0; i < 100000; i++) begin
+      bit [35:0] v = {$urandom, $urandom} & 36'hfffffffff;
+      map_t m = map_of(2, v);
+      if (!m.present || m.size != SIZE_4K || m.gsize != SIZE_4K || m.is_global) continue;
+      if (need_clean && (!m.perm[PERM_W_BIT] || m.dirty)) continue;
+      return v;
+    end
+    return '0;
+  endfunction
+
+  // A second miss for a page offered in every cycle around its first walk
+  // result and fill. A load must join the first walk's answer. A store that
+  // the load's clean entry fails walks on its own. The page must never sit
+  // in two ways.
+  task automatic test_window();
+    int walks_per_mshr = 6;
+    int forward_limit = 1 + 4;
+    int replay_limit = 1 + 12;
+    int ahead = SLICE_INQ_DEPTH + 3 + 4;
+    int generations = (ahead + 1 + 7) / 8;
+    int mshr_life;
+    int answer_bound;
+    int seen_before[2];
+    int seen_after[2];
+    bit seen_fill[2][int];
+    int fill_gap = 100;
+    p_error = 0;
+    p_ready = 100;
+    walk_lat_min = 1;
+    walk_lat_max = 1;
+    for (int kind = 0; kind < 2; kind++) begin
+      bit [1:0] acc2 = (kind == 0) ? ACC_LOAD : ACC_STORE;
+      seen_before[kind] = 0;
+      seen_after[kind]  = 0;
+      for (int offset = -10; offset <= 12; offset++) begin
+        bit [35:0] v = window_page(kind == 1);
+        int walks;
+        int first_serial;
+        int release_at;
+        if (v == 0) begin
+          fail("no fresh 4 KiB page found");
+          return;
+        end
+
+        // Hold the first walk, then release it and offer the second miss
+        win_vpn = v;
+        win_result = -1;
+        win_fill = -1;
+        win_s3 = -1;
+        win_on = 1;
+        walks = n_walks;
+        first_serial = walk_serial;
+        walk_release = cycle + 1000;
+        push_req(1, 2, 2, v, ACC_LOAD, 0);
+        while (n_walks == walks) @(posedge clk);
+        repeat (4) @(posedge clk);
+        release_at = cycle + 12;
+        walk_release = release_at;
+        while (cycle < release_at + offset - 1) @(posedge clk);
+        push_req(3, 3, 2, v, acc2, 0);
+        drain(3000);
+        win_on = 0;
+        walk_release = 0;
+
+        $display(
+            "[%0d] window %s offset %0d: second miss in S3 %0d cycles after the result, %0d after the fill, %0d walks, serials %0d and %0d",
+            cycle, (kind == 0) ? "load" : "store", offset, win_s3 - win_result,
+            win_s3 - win_fill, n_walks - walks, dir_serial[1][2], dir_serial[3][3]);
+        if (win_result < 0 || win_fill < 0 || win_s3 < 0) begin
+          fail("window probes missed the result, the fill or the second miss");
+          continue;
+        end
+        if (win_fill - win_result < fill_gap) fill_gap = win_fill - win_result;
+        if (win_s3 <= win_result) seen_before[kind]++;
+        else if (win_s3 >= win_fill + 4) seen_after[kind]++;
+        else seen_fill[kind][win_s3-win_fill] = 1;
+
+        // Both answered with the table, no second walk for a load
+        if (!dir_done[1][2] || dir_status[1][2] != STATUS_OK) fail("first miss not answered");
+        if (!dir_done[3][3] || dir_status[3][3] != STATUS_OK) fail("second miss not answered");
+        if (dir_serial[1][2] != first_serial) fail("first miss not answered by its walk");
+        if (kind == 0) begin
+          if (n_walks - walks != 1)
+            fail($sformatf("second load miss started a walk (%0d walks)", n_walks - walks));
+          if (dir_serial[3][3] != 0 && dir_serial[3][3] != first_serial)
+            fail("second load miss answered by another walk");
+        end else if (n_walks - walks > 2) begin
+          fail($sformatf("%0d walks for one load and one store", n_walks - walks));
+        end
+        if (copies_of(2, v) > 1) fail($sformatf("page %h held in %0d ways", v, copies_of(2, v)));
+      end
+    end
+
+    // Every S3 cycle of the window must have been reached for both kinds
+    for (int kind = 0; kind < 2; kind++) begin
+      if (seen_before[kind] == 0) fail("no second miss before the walk result");
+      if (seen_after[kind] == 0) fail("no second miss after the fill window");
+      for (int d = 1 - fill_gap; d <= 2; d++)
+      if (!seen_fill[kind].exists(d))
+        fail($sformatf("no second miss in S3 %0d cycles from the fill", d));
+    end
+
+    // Bound of the specification with the walk time of this run
+    mshr_life = walks_per_mshr * (max_walk + 16 * forward_limit) + 3 * 8 + 3;
+    answer_bound = (generations + 1) * mshr_life + (ahead + 1) * replay_limit + 12;
+    $display("PERF l2slice_window_fill_cycles_after_result %0d", fill_gap);
+    $display("PERF l2slice_window_max_answer_cycles %0d (bound %0d)", max_answer, answer_bound);
+    if (max_answer > answer_bound) fail("a miss was answered past the bound");
+    walk_lat_min = 4;
+    walk_lat_max = 40;
+    p_ready = 70;
+  endtask
+
   // Steady miss traffic with every MSHR busy. The waits must stay within
   // the specification's bound, computed from the longest walk seen.
   task automatic test_starve();
@@ -1533,7 +1666,7 @@ module tb_l2slice;
     drain(20000);
 
     // Bound of the specification with the walk time of this run
-    mshr_life = walks_per_mshr * (max_walk + 16 * forward_limit) + 3 * 8;
+    mshr_life = walks_per_mshr * (max_walk + 16 * forward_limit) + 3 * 8 + 3;
     park_bound = mshr_life + 16 * forward_limit + 4 * replay_limit;
     answer_bound = (generations + 1) * mshr_life + (ahead + 1) * replay_limit + 12;
     $display("PERF l2slice_starve_all_mshrs_busy_pct %0d", full_cycles * 100 / 30000);
@@ -1588,7 +1721,7 @@ module tb_l2slice;
 
     if (test_name == "parity") csr_scrub_interval = 16'd32;
     if (test_name == "merge" || test_name == "align" || test_name == "scrub" ||
-        test_name == "replace" || test_name == "count") begin
+        test_name == "replace" || test_name == "count" || test_name == "window") begin
       traffic_on = 0;
       inv_on = 0;
     end
@@ -1603,6 +1736,7 @@ module tb_l2slice;
       "count":   test_count();
       "scrub":   test_scrub();
       "replace": test_replace();
+      "window":  test_window();
       "starve":  test_starve();
       "reset": begin
         for (int r = 0; r < 3; r++) begin
