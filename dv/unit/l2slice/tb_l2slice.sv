@@ -1514,6 +1514,19 @@ module tb_l2slice;
     return '0;
   endfunction
 
+  // Broadcast a guest by-VA invalidation of another context, which takes S0
+  // slots and holds a fill back without covering the page
+  task automatic broadcast_other(bit [35:0] v);
+    bit [INVD_W-1:0] d = '0;
+    d[INVD_TYPE_LSB+:INV_TYPE_W] = INV_GUEST_VA;
+    d[INVD_PAGE_LSB+:PN_W] = v ^ 36'h1;
+    d[INVD_TAGID_LSB+:TAGID_W] = ctx_tagid[4];
+    d[INVD_VMID_LSB+:VMID_W] = ctx_vmid[4];
+    bc_list.delete();
+    bc_list.push_back(d);
+    start_batch();
+  endtask
+
   // A second miss for a page offered in every cycle around its first walk
   // result and fill. A load must join the first walk's answer. A store that
   // the load's clean entry fails walks on its own. The page must never sit
@@ -1526,16 +1539,20 @@ module tb_l2slice;
     int generations = (ahead + 1 + 7) / 8;
     int mshr_life;
     int answer_bound;
-    int seen_before[2];
-    int seen_after[2];
-    bit seen_fill[2][int];
+    int seen_before[3];
+    int seen_after[3];
+    bit seen_fill[3][int];
     int fill_gap = 100;
+    int held_gap = 0;
+    int held_joins = 0;
     p_error = 0;
     p_ready = 100;
     walk_lat_min = 1;
     walk_lat_max = 1;
-    for (int kind = 0; kind < 2; kind++) begin
-      bit [1:0] acc2 = (kind == 0) ? ACC_LOAD : ACC_STORE;
+    // Kind 0 is a second load, kind 1 a store, kind 2 a load while a
+    // broadcast of another context holds the fill back
+    for (int kind = 0; kind < 3; kind++) begin
+      bit [1:0] acc2 = (kind == 1) ? ACC_STORE : ACC_LOAD;
       seen_before[kind] = 0;
       seen_after[kind]  = 0;
       for (int offset = -10; offset <= 12; offset++) begin
@@ -1543,6 +1560,8 @@ module tb_l2slice;
         int walks;
         int first_serial;
         int release_at;
+        int send_at;
+        int bc_at;
         if (v == 0) begin
           fail("no fresh 4 KiB page found");
           return;
@@ -1562,21 +1581,30 @@ module tb_l2slice;
         repeat (4) @(posedge clk);
         release_at = cycle + 12;
         walk_release = release_at;
-        while (cycle < release_at + offset - 1) @(posedge clk);
-        push_req(3, 3, 2, v, acc2, 0);
+        bc_at = (kind == 2) ? release_at + (offset + 10) % 4 : -1;
+        send_at = release_at + offset - 1;
+        while (cycle <= send_at || cycle <= bc_at) begin
+          if (cycle == bc_at) broadcast_other(v);
+          if (cycle == send_at) push_req(3, 3, 2, v, acc2, 0);
+          @(posedge clk);
+        end
         drain(3000);
         win_on = 0;
         walk_release = 0;
 
         $display(
             "[%0d] window %s offset %0d: second miss in S3 %0d cycles after the result, %0d after the fill, %0d walks, serials %0d and %0d",
-            cycle, (kind == 0) ? "load" : "store", offset, win_s3 - win_result,
+            cycle, (kind == 1) ? "store" : (kind == 2) ? "held load" : "load", offset,
+            win_s3 - win_result,
             win_s3 - win_fill, n_walks - walks, dir_serial[1][2], dir_serial[3][3]);
         if (win_result < 0 || win_fill < 0 || win_s3 < 0) begin
           fail("window probes missed the result, the fill or the second miss");
           continue;
         end
-        if (win_fill - win_result < fill_gap) fill_gap = win_fill - win_result;
+        if (kind < 2 && win_fill - win_result < fill_gap) fill_gap = win_fill - win_result;
+        if (kind == 2 && win_fill - win_result > held_gap) held_gap = win_fill - win_result;
+        if (kind == 2 && win_fill - win_result > 2 && win_s3 > win_result && win_s3 <= win_fill + 2)
+          held_joins++;
         if (win_s3 <= win_result) seen_before[kind]++;
         else if (win_s3 >= win_fill + 4) seen_after[kind]++;
         else seen_fill[kind][win_s3-win_fill] = 1;
@@ -1585,7 +1613,7 @@ module tb_l2slice;
         if (!dir_done[1][2] || dir_status[1][2] != STATUS_OK) fail("first miss not answered");
         if (!dir_done[3][3] || dir_status[3][3] != STATUS_OK) fail("second miss not answered");
         if (dir_serial[1][2] != first_serial) fail("first miss not answered by its walk");
-        if (kind == 0) begin
+        if (kind != 1) begin
           if (n_walks - walks != 1)
             fail($sformatf("second load miss started a walk (%0d walks)", n_walks - walks));
           if (dir_serial[3][3] != 0 && dir_serial[3][3] != first_serial)
@@ -1609,7 +1637,10 @@ module tb_l2slice;
     // Bound of the specification with the walk time of this run
     mshr_life = walks_per_mshr * (max_walk + 16 * forward_limit) + 3 * 8 + 3;
     answer_bound = (generations + 1) * mshr_life + (ahead + 1) * replay_limit + 12;
+    if (held_joins == 0) fail("no second miss joined while the fill was held back");
     $display("PERF l2slice_window_fill_cycles_after_result %0d", fill_gap);
+    $display("PERF l2slice_window_held_fill_cycles_after_result %0d (%0d joins while held)",
+             held_gap, held_joins);
     $display("PERF l2slice_window_max_answer_cycles %0d (bound %0d)", max_answer, answer_bound);
     if (max_answer > answer_bound) fail("a miss was answered past the bound");
     walk_lat_min = 4;
