@@ -112,6 +112,8 @@ module pst_l2_mshr (
   reg [RREC_W-1:0] ms_rec_q[0:NUM_MSHRS-1];
   reg [NUM_MSHRS-1:0] ms_fill_q;
   reg [NUM_MSHRS-1:0] ms_open_q;
+  reg [NUM_MSHRS-1:0] ms_nofill_q;
+  reg [1:0] ms_settle_q[0:NUM_MSHRS-1];
 
   // Waiting requesters
   reg [NUM_WAITERS-1:0] wt_valid_q;
@@ -143,6 +145,40 @@ module pst_l2_mshr (
   wire [MQ_ID_W-1:0] s3_mqid = s3_mreq[MREQ_MQID_LSB+:MQ_ID_W];
   wire [TLB_ID_W-1:0] s3_src = s3_req[SREQ_SRC_LSB+:TLB_ID_W];
 
+  // Permission check of a held translation, as S2 checks a hit
+  function automatic rec_allows;
+    input [RREC_W-1:0] rec;
+    input [ACC_W-1:0] acc;
+    input user;
+    reg [PERM_W-1:0] perm;
+    reg acc_ok;
+    begin
+      perm = rec[RREC_PERM_LSB+:PERM_W];
+      case (acc)
+        ACC_FETCH: acc_ok = perm[PERM_X];
+        ACC_STORE: acc_ok = perm[PERM_W_BIT] && rec[RREC_DIRTY_LSB];
+        default:   acc_ok = perm[PERM_R];
+      endcase
+      rec_allows = acc_ok && (!user || perm[PERM_U]);
+    end
+  endfunction
+
+  // Fill window, from an accepted whole translation until two cycles after
+  // its write, and entries that may still write the array
+  reg [NUM_MSHRS-1:0] ms_window;
+  reg [NUM_MSHRS-1:0] ms_writer;
+
+  always @* begin : b_window
+    integer m;
+
+    for (m = 0; m < NUM_MSHRS; m = m + 1) begin
+      ms_window[m] = ms_fill_q[m] || (ms_settle_q[m] != 2'd0);
+      ms_writer[m] = ms_valid_q[m] && !ms_nofill_q[m] &&
+          !(ms_state_q[m] == MST_RESP && !ms_window[m] &&
+            ms_rec_q[m][RREC_STATUS_LSB+:STATUS_W] == STATUS_OK);
+    end
+  end
+
   // Merge compare and free entries
   reg ms_match_any;
   reg [MS_W-1:0] ms_match_idx;
@@ -150,21 +186,31 @@ module pst_l2_mshr (
   reg [MS_W-1:0] ms_free_idx;
   reg [MS_CNT_W-1:0] ms_free_cnt;
   reg [WT_W-1:0] wt_free_idx;
+  reg ms_key_any_writer;
 
+  // A miss joins an open entry of its key, or one in its fill window whose
+  // translation passes the miss's permission check. Joining in the window
+  // keeps a second walk from writing the page into another way.
   always @* begin : b_search
     integer m;
     integer w;
+    reg key_eq;
 
     ms_match_any = 1'b0;
     ms_match_idx = {MS_W{1'b0}};
-    ms_free_any  = 1'b0;
-    ms_free_idx  = {MS_W{1'b0}};
-    ms_free_cnt  = {MS_CNT_W{1'b0}};
+    ms_free_any = 1'b0;
+    ms_free_idx = {MS_W{1'b0}};
+    ms_free_cnt = {MS_CNT_W{1'b0}};
+    ms_key_any_writer = 1'b0;
     for (m = NUM_MSHRS - 1; m >= 0; m = m - 1) begin
-      if (ms_valid_q[m] && ms_open_q[m] && ms_ctx_q[m] == s3_ctx && ms_vpn_q[m] == s3_vpn) begin
+      key_eq = ms_valid_q[m] && ms_ctx_q[m] == s3_ctx && ms_vpn_q[m] == s3_vpn;
+      if (key_eq && (ms_open_q[m] || (ms_window[m] && rec_allows(
+              ms_rec_q[m], s3_acc, s3_user
+          )))) begin
         ms_match_any = 1'b1;
         ms_match_idx = m[MS_W-1:0];
       end
+      if (key_eq && ms_writer[m]) ms_key_any_writer = 1'b1;
       if (!ms_valid_q[m]) begin
         ms_free_any = 1'b1;
         ms_free_idx = m[MS_W-1:0];
@@ -376,15 +422,30 @@ module pst_l2_mshr (
 
   wire wq_fire = wq_busy_q && wreq_ready;
 
+  // Entries whose result is passed on and that can be released or walk again
+  reg [NUM_MSHRS-1:0] ms_done;
+
+  always @* begin : b_done
+    integer m;
+
+    for (m = 0; m < NUM_MSHRS; m = m + 1) begin
+      ms_done[m] = !ms_fill_q[m] && ms_settle_q[m] == 2'd0 && !ms_has_elig[m];
+    end
+  end
+
   // MSHR control
   always @(posedge clk or negedge rst_n) begin : b_mshr_ctrl
     integer m;
 
     if (!rst_n) begin
-      ms_valid_q <= {NUM_MSHRS{1'b0}};
-      ms_fill_q  <= {NUM_MSHRS{1'b0}};
-      ms_open_q  <= {NUM_MSHRS{1'b0}};
-      for (m = 0; m < NUM_MSHRS; m = m + 1) ms_state_q[m] <= MST_REQ;
+      ms_valid_q  <= {NUM_MSHRS{1'b0}};
+      ms_fill_q   <= {NUM_MSHRS{1'b0}};
+      ms_open_q   <= {NUM_MSHRS{1'b0}};
+      ms_nofill_q <= {NUM_MSHRS{1'b0}};
+      for (m = 0; m < NUM_MSHRS; m = m + 1) begin
+        ms_state_q[m]  <= MST_REQ;
+        ms_settle_q[m] <= 2'd0;
+      end
       wq_busy_q <= 1'b0;
       wq_idx_q  <= {MS_W{1'b0}};
     end else begin
@@ -396,11 +457,17 @@ module pst_l2_mshr (
       end
 
       for (m = 0; m < NUM_MSHRS; m = m + 1) begin
+        // Count down the two cycles after a write, in which lookups that read
+        // the set before it can still reach S3
+        if (fill_grant && fl_idx_q == m[MS_W-1:0]) ms_settle_q[m] <= 2'd2;
+        else if (ms_settle_q[m] != 2'd0) ms_settle_q[m] <= ms_settle_q[m] - 2'd1;
+
         if (s3_alloc && ms_free_idx == m[MS_W-1:0]) begin
-          ms_valid_q[m] <= 1'b1;
-          ms_state_q[m] <= MST_REQ;
-          ms_fill_q[m]  <= 1'b0;
-          ms_open_q[m]  <= 1'b1;
+          ms_valid_q[m]  <= 1'b1;
+          ms_state_q[m]  <= MST_REQ;
+          ms_fill_q[m]   <= 1'b0;
+          ms_open_q[m]   <= 1'b1;
+          ms_nofill_q[m] <= ms_key_any_writer;
         end else if (ms_valid_q[m]) begin
           case (ms_state_q[m])
             MST_REQ: begin
@@ -408,14 +475,15 @@ module pst_l2_mshr (
             end
             MST_WAIT: begin
               if (rsp_take && wrsp_mshr[MS_W-1:0] == m[MS_W-1:0]) begin
-                // Close the entry to merges, so that it walks at most once
-                // per access type and privilege of the waiters it holds
-                ms_open_q[m] <= 1'b0;
-
-                // Walk again when the result is already stale here
+                // Close the entry to merges on an accepted result, so that it
+                // walks at most once per access type and privilege of the
+                // waiters it holds. A stale result walks again still open.
                 if (rsp_ok && !rsp_accept) ms_state_q[m] <= MST_REQ;
-                else ms_state_q[m] <= MST_RESP;
-                ms_fill_q[m] <= rsp_ok && rsp_accept && rsp_whole;
+                else begin
+                  ms_state_q[m] <= MST_RESP;
+                  ms_open_q[m]  <= 1'b0;
+                end
+                ms_fill_q[m] <= rsp_ok && rsp_accept && rsp_whole && !ms_nofill_q[m];
               end
             end
             default: begin
@@ -423,7 +491,7 @@ module pst_l2_mshr (
                   (fl_any && fl_idx == m[MS_W-1:0] && !fl_accept)) begin
                 ms_fill_q[m] <= 1'b0;
               end
-              if (!ms_fill_q[m] && !ms_has_elig[m]) begin
+              if (ms_done[m]) begin
                 if (ms_has_any[m]) ms_state_q[m] <= MST_REQ;
                 else if (!(s3_attach && s3_attach_idx == m[MS_W-1:0])) ms_valid_q[m] <= 1'b0;
               end
@@ -445,8 +513,7 @@ module pst_l2_mshr (
         ms_core_q[m] <= s3_core;
         ms_acc_q[m]  <= s3_acc;
         ms_user_q[m] <= s3_user;
-      end else if (ms_valid_q[m] && ms_state_q[m] == MST_RESP && !ms_fill_q[m] &&
-                   !ms_has_elig[m] && ms_has_any[m]) begin
+      end else if (ms_valid_q[m] && ms_state_q[m] == MST_RESP && ms_done[m] && ms_has_any[m]) begin
         // Walk again for the first remaining waiter
         ms_core_q[m] <= wt_core_q[ms_first_wt[m]];
         ms_acc_q[m]  <= wt_acc_q[ms_first_wt[m]];
@@ -514,12 +581,14 @@ module pst_l2_mshr (
     if (rp_push) rp_req_q[rp_tail_q] <= s3_req;
   end
 
-  // Find an open MSHR of the head's key, registered off the S0 path. A stale
+  // Find an MSHR that takes the head, registered off the S0 path. A stale
   // answer only delays the head, or makes its replay find no MSHR at S3, and
   // then the head stays and replays again.
   wire [SREQ_W-1:0] rp_head_req = rp_req_q[rp_head_q];
   wire [CTX_W-1:0] rp_head_ctx = rp_head_req[SREQ_MREQ_LSB+MREQ_CTX_LSB+:CTX_W];
   wire [PN_W-1:0] rp_head_vpn = rp_head_req[SREQ_MREQ_LSB+MREQ_VPN_LSB+:PN_W];
+  wire [ACC_W-1:0] rp_head_acc = rp_head_req[SREQ_MREQ_LSB+MREQ_ACC_LSB+:ACC_W];
+  wire rp_head_user = rp_head_req[SREQ_MREQ_LSB+MREQ_USER_LSB];
   reg rp_head_match;
   reg rp_head_match_q;
 
@@ -528,8 +597,11 @@ module pst_l2_mshr (
 
     rp_head_match = 1'b0;
     for (m = 0; m < NUM_MSHRS; m = m + 1) begin
-      if (ms_valid_q[m] && ms_open_q[m] && ms_ctx_q[m] == rp_head_ctx &&
-          ms_vpn_q[m] == rp_head_vpn) begin
+      if (ms_valid_q[m] && ms_ctx_q[m] == rp_head_ctx && ms_vpn_q[m] == rp_head_vpn &&
+          (ms_open_q[m] ||
+           (ms_window[m] && rec_allows(
+              ms_rec_q[m], rp_head_acc, rp_head_user
+          )))) begin
         rp_head_match = 1'b1;
       end
     end

@@ -560,9 +560,12 @@ module pst_l2slice (
   wire l2_hit_s2 = l2_hit_any_s2 && l2_perm_ok_s2;
   wire l2_perm_fail_s2 = l2_hit_any_s2 && !l2_perm_ok_s2;
 
-  // Clear covered, failing and corrupt entries
+  // Clear covered, failing and corrupt entries. A lookup also clears a tag
+  // hit that a filter hid from it, because the walk that follows would
+  // otherwise write the page into a second way before the sweep gets there.
   reg [NUM_WAYS-1:0] l2_clear_s2;
   wire [NUM_WAYS-1:0] l2_err_s2 = l2_par_err_s2 | l2_pair_err_s2;
+  wire [NUM_WAYS-1:0] l2_hidden_s2 = l2_tag_hit_s2 & (l2_filter_cov_s2 | {NUM_WAYS{l2_fnew_s2}});
 
   always @* begin : b_s2_clear
     integer w;
@@ -570,7 +573,8 @@ module pst_l2slice (
     for (w = 0; w < NUM_WAYS; w = w + 1) begin
       l2_clear_s2[w] = l2_err_s2[w] || (l2_probe_s2 && l2_probe_cov_s2[w]) ||
           (l2_sweep_s2 && l2_filter_cov_s2[w]) ||
-          (l2_perm_fail_s2 && l2_hit_way_s2 == w[WAY_W-1:0]);
+          (l2_perm_fail_s2 && l2_hit_way_s2 == w[WAY_W-1:0]) ||
+          (l2_lookup_s2 && l2_hidden_s2[w]);
     end
   end
 
