@@ -473,14 +473,18 @@ and in the top-level testbench.
    * - Crossbar, ``ret_pre_valid`` to ``notice_valid``, uncontended
      - 1 cycle
      - ``xbar_light``
-   * - Longest filter life with a lookup offered every cycle (74% of S0
+   * - Longest filter life with a lookup offered every cycle (66% of S0
        slots were lookups)
-     - 506 cycles (bound 1,024)
+     - 377 cycles (bound 1,024)
      - ``l2slice_sweep``
    * - Longest park wait and longest answer time under steady misses, with
-       all eight MSHRs busy in 85% of cycles and walks of up to 303 cycles
-     - 216 and 871 cycles, within the bounds computed from that walk time
+       all eight MSHRs busy in 85% of cycles and walks of up to 304 cycles
+     - 241 and 858 cycles, within the bounds computed from that walk time
      - ``l2slice_starve``
+   * - Walk result to fill without contention, and with a broadcast of
+       another context holding the fill back
+     - 2 and 4 cycles, with every second miss in between joined
+     - ``l2slice_window``
 
 Limitations
 -----------
