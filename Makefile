@@ -28,7 +28,7 @@ formal:
 	scripts/formal.sh
 
 synth:
-	syn/synth.sh
+	syn/synth.sh layout
 
 pnr:
 	syn/pnr.sh

@@ -120,8 +120,8 @@ of these holds:
 
 A connection with a long combinational output path on one side and a long
 input path on the other can pass both unit runs and still fail in the whole
-design. The full-size netlist timing of ``make synth`` checks every
-connection directly, because no port delay applies inside ``pst_top``.
+design. The netlist timing of ``pst_top`` in ``make synth`` checks every
+connection directly, because no port delay applies inside the top.
 ``syn/sta.sh`` lists in its section ``paths between units`` every endpoint
 that a path from another unit reaches with less than 222 ps of slack (10 %
 of the period), with the worst such path, and ``paths_between_units`` gives
@@ -131,16 +131,32 @@ endpoint's own unit ends at the same flop. Logic and flops of ``pst_top``
 itself count as the unit ``(top level)``, and paths from or to the block's
 ports are left out, because the SDC budgets them.
 
+The section ``worst 10 paths between units`` gives the ten worst crossing
+endpoints whatever their slack. When fewer than ten are under 222 ps, the
+search is repeated without the slack limit and keeps the worst 1,000
+endpoints of each pin set. ``worst_10_exact`` is ``yes`` when the tenth path
+is no better than the last path of every pin set that filled its 1,000, so
+no crossing path outside the list can be worse.
+
 Running synthesis
 -----------------
 
-``make synth`` runs ``syn/synth.sh full``. You can synthesize another build
-with ``syn/synth.sh layout`` or with any unit of ``syn/config.mk``
-(``syn/synth.sh pwc``). The work
-folder is ``build/synth/<build>/``, and the flow log is ``synth.log`` in it.
-The script runs the flow to the Yosys netlist (``SYNTH_HIERARCHICAL=1``, so
-every unit above the platform's keep size stays a module) and then OpenSTA on
-that netlist at the slow corner (WC) with the SDC.
+``make synth`` runs ``syn/synth.sh layout``, the two-core, two-slice build
+that ``make pnr`` lays out unit by unit, as one design. You can synthesize
+the full-size design with ``syn/synth.sh full`` or any unit of
+``syn/config.mk`` with ``syn/synth.sh <unit>`` (``syn/synth.sh pwc``). The
+script runs the flow to the Yosys netlist (``SYNTH_HIERARCHICAL=1``, so every
+unit above the platform's keep size stays a module) and then OpenSTA on that
+netlist at the slow corner (WC) with the SDC. The work folder is
+``build/synth/<build>/`` for a unit and ``build/synth/<build>_area/`` for
+``layout`` and ``full``, and the flow log is ``synth.log`` in it.
+
+The ``layout`` and ``full`` builds are mapped with the flow's area script
+(``ABC_AREA=1``) and the units with its speed script. The speed script runs
+five rounds of restructuring and mapping on every module and takes about an
+hour on ``pst_pwc`` alone. ``PST_ABC_AREA=0`` or ``1`` overrides the choice.
+Note that the two scripts give different netlists, so a slack of the whole
+design is not directly comparable with the slack of a unit run.
 
 The script adds ``--disable-instance-caching=false`` to the slang arguments
 of ``syn/config.mk``. Without it the slang frontend builds one module per

@@ -98,38 +98,58 @@ foreach unit $units {
   sta::report_path_end $worst_end($unit)
 }
 # List the paths that leave one unit and enter another, each endpoint once
-# with its worst crossing path. The search runs through the input pins of
-# every unit, so it finds a crossing path even where a worse path of the
-# endpoint's own unit ends at the same flop.
-puts "== paths between units under [format %.0f $near] ps slack"
+# with its worst crossing path. The search runs through the input and output
+# pins of every unit, so it finds a crossing path even where a worse path of
+# the endpoint's own unit ends at the same flop.
 array set cross_slack {}
 array set cross_text {}
-foreach inst [get_cells * -filter "is_hierarchical"] {
-  set name [string map {"\\" ""} [get_full_name $inst]]
-  foreach direction {input output} {
-    set pins [get_pins -of_objects $inst -filter "direction == $direction"]
-    if {[llength $pins] == 0} { continue }
-    set paths [find_timing_paths -path_delay max -through $pins -slack_max $near \
-      -group_path_count 1000000 -endpoint_path_count 1 -unique_paths_to_endpoint]
-    foreach path $paths {
-      set from [unit_of [get_property $path startpoint]]
-      set to [unit_of [get_property $path endpoint]]
-      if {$from eq $to || $from eq "(ports)" || $to eq "(ports)"} { continue }
-      set slack [get_property $path slack]
-      set end [get_full_name [get_property $path endpoint]]
-      if {[info exists cross_slack($end)] && $cross_slack($end) <= $slack} { continue }
-      set cross_slack($end) $slack
-      set cross_text($end) [format "%10.1f  %s -> %s  (%s -> %s)" $slack $from $to \
-        [get_full_name [get_property $path startpoint]] $end]
+set cross_bound 1e30
+proc find_crossings {limit count} {
+  upvar #0 cross_slack cross_slack cross_text cross_text cross_bound cross_bound
+  set options [list -group_path_count $count -endpoint_path_count 1 -unique_paths_to_endpoint]
+  if {$limit ne ""} { lappend options -slack_max $limit }
+  foreach inst [get_cells * -filter "is_hierarchical"] {
+    foreach direction {input output} {
+      set pins [get_pins -of_objects $inst -filter "direction == $direction"]
+      if {[llength $pins] == 0} { continue }
+      set paths [find_timing_paths -path_delay max -through $pins {*}$options]
+      # A full list may hide crossings, but none worse than its last path
+      if {[llength $paths] >= $count} {
+        set last [get_property [lindex $paths end] slack]
+        if {$last < $cross_bound} { set cross_bound $last }
+      }
+      foreach path $paths {
+        set from [unit_of [get_property $path startpoint]]
+        set to [unit_of [get_property $path endpoint]]
+        if {$from eq $to || $from eq "(ports)" || $to eq "(ports)"} { continue }
+        set slack [get_property $path slack]
+        set end [get_full_name [get_property $path endpoint]]
+        if {[info exists cross_slack($end)] && $cross_slack($end) <= $slack} { continue }
+        set cross_slack($end) $slack
+        set cross_text($end) [format "%10.1f  %s -> %s  (%s -> %s)" $slack $from $to \
+          [get_full_name [get_property $path startpoint]] $end]
+      }
     }
   }
+  return [lsort -command {apply {{a b} {
+    upvar #0 cross_slack s
+    expr {$s($a) < $s($b) ? -1 : ($s($a) > $s($b) ? 1 : 0)}
+  }}} [array names cross_slack]]
 }
-set cross_ends [lsort -command {apply {{a b} {
-  upvar #0 cross_slack s
-  expr {$s($a) < $s($b) ? -1 : ($s($a) > $s($b) ? 1 : 0)}
-}}} [array names cross_slack]]
+
+puts "== paths between units under [format %.0f $near] ps slack"
+set cross_ends [find_crossings $near 1000000]
 foreach end $cross_ends { puts $cross_text($end) }
 puts "paths_between_units [llength $cross_ends]"
+
+# Search again without the slack limit when fewer than ten paths are under it.
+# Each pin set gives its worst 1,000 endpoints, and the list is exact when
+# its tenth path is no worse than the last path of every full pin set.
+puts "== worst 10 paths between units"
+if {[llength $cross_ends] < 10} { set cross_ends [find_crossings "" 1000] }
+foreach end [lrange $cross_ends 0 9] { puts $cross_text($end) }
+set tenth [expr {[llength $cross_ends] >= 10 ? $cross_slack([lindex $cross_ends 9]) : 1e30}]
+puts "worst_10_exact [expr {$tenth <= $cross_bound ? "yes" : "no"}]"
 puts "== end of timing report"
 EOF
 } >"$script"

@@ -1,13 +1,16 @@
 #!/usr/bin/env bash
 # Synthesis and slow-corner timing
-# Usage: syn/synth.sh [full|layout|unit] [normal|reduced], units as in syn/config.mk
+# Usage: syn/synth.sh [layout|full|unit] [normal|reduced], units as in syn/config.mk
 set -euo pipefail
 cd "$(dirname "$0")/.."
 root=$PWD
-build=${1:-full}
+build=${1:-layout}
 size=${2:-normal}
+# Map the whole-design builds with the flow's area script, because the speed
+# script takes about an hour on pst_pwc alone.
+abc_area=${PST_ABC_AREA:-$(case $build in layout | full) echo 1 ;; *) echo 0 ;; esac)}
 nickname=pst_$build$([ "$size" = reduced ] && echo _reduced || true)
-work=$root/build/synth/${nickname#pst_}
+work=$root/build/synth/${nickname#pst_}$([ "$abc_area" = 1 ] && echo _area || true)
 mkdir -p "$work"
 cd "$work"
 command -v yosys >/dev/null && command -v sta >/dev/null && [ -n "${FLOW_HOME:-}" ] ||
@@ -27,11 +30,11 @@ reports=$work/reports/asap7/$nickname/base
 netlist=$results/1_2_yosys.v
 
 # Synthesize with the flow
-echo "== synthesis of the $build build, $size size (top $top), log in $work/synth.log"
+echo "== synthesis of the $build build, $size size (top $top, ABC_AREA=$abc_area), log in $work/synth.log"
 rm -f "$netlist" "$results/1_1_yosys_canonicalize.rtlil"
 if ! TMPDIR=/tmp make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
   PST_BUILD="$build" PST_SIZE="$size" WORK_HOME="$work" NUM_CORES=2 SYNTH_SLANG_ARGS="$slang_args" \
-  "$netlist" >synth.log 2>&1; then
+  ABC_AREA="$abc_area" "$netlist" >synth.log 2>&1; then
   grep -E "ERROR|Error" synth.log | head -20
   echo "synth: synthesis failed"
   exit 1
@@ -139,7 +142,7 @@ echo "== timing at the slow corner"
 "$root/syn/sta.sh" "$netlist" "$top" >sta.log 2>&1 || true
 sed -n '/^clock_period_ps/,$p' sta.log
 for section in "== worst setup slack by unit" "^worst_slack" "== worst 20 endpoints" "^paths_between_units" \
-  "== end of timing report"; do
+  "== worst 10 paths between units" "^worst_10_exact" "== end of timing report"; do
   grep -q "$section" sta.log || { echo "synth: timing report lacks '$section' (see $work/sta.log)"; exit 1; }
 done
 
