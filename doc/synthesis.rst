@@ -136,7 +136,9 @@ endpoints whatever their slack. When fewer than ten are under 222 ps, the
 search is repeated without the slack limit and keeps the worst 1,000
 endpoints of each pin set. ``worst_10_exact`` is ``yes`` when the tenth path
 is no better than the last path of every pin set that filled its 1,000, so
-no crossing path outside the list can be worse.
+no crossing path outside the list can be worse. Note that each pin set
+keeps one path per endpoint, so a crossing path is missed where a worse path
+from a block port reaches the same endpoint through the same pins.
 
 Running synthesis
 -----------------
@@ -365,8 +367,9 @@ by the port budget rule on the two netlists with OpenSTA:
 The crossbar figures come from its two-core, two-slice netlist. The
 full-size crossbar has not been timed.
 
-The full-size run of ``make synth`` is described under Full-size build.
-``syn/synth.sh layout`` was not run for these figures.
+The unit rows come from the speed script. The two-core build as one design
+is described under Two-core build and the full-size run under Full-size
+build.
 
 Small units
 ~~~~~~~~~~~
@@ -406,10 +409,175 @@ sources (11,501 cells, 532 flops, the command above with ``PST_BUILD=ras``,
 ``WORK_HOME=build/syn/ras8`` and ``VERILOG_TOP_PARAMS=NUM_CORES 8
 NUM_SLICES 4``).
 
+Two-core build
+~~~~~~~~~~~~~~
+
+``make synth`` synthesizes the layout build (``pst_top`` with
+``NUM_CORES=2``, ``NUM_SLICES=2``, ``NUM_WALKERS=8``) as one design, maps it
+to ASAP7 with the area script and times it unplaced at the slow corner.
+Elaboration builds one module per kind of unit, so the two DTLBs, the two
+ITLBs and the two slices share their modules. ``pst_sdn`` falls under the
+keep size and is flattened into ``pst_top``, so its logic counts as
+``(top level)``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 12 12 14 14 12
+
+   * - Unit
+     - Instances
+     - Cells
+     - Flops
+     - Macros
+     - Failing endpoints
+     - Worst slack (ps)
+   * - ``pst_l1tlb`` (DTLB, ITLB)
+     - 4
+     - 383,992
+     - 45,474
+     - 0
+     - 0
+     - 341.1 (DTLB), 837.6 (ITLB)
+   * - ``pst_pwc``
+     - 1
+     - 188,005
+     - 28,277
+     - 0
+     - 342
+     - -41.2
+   * - ``pst_l2slice``
+     - 2
+     - 148,408
+     - 16,218
+     - 48
+     - 0
+     - 449.5
+   * - ``pst_walk``
+     - 1
+     - 131,203
+     - 21,784
+     - 0
+     - 0
+     - 675.6
+   * - ``pst_xbar``
+     - 1
+     - 10,636
+     - 1,773
+     - 0
+     - 0
+     - 821.7
+   * - ``pst_adupd``
+     - 1
+     - 9,422
+     - 1,573
+     - 0
+     - 0
+     - 715.5
+   * - ``pst_ras``
+     - 1
+     - 7,269
+     - 500
+     - 0
+     - 0
+     - 1,144.1
+   * - ``pst_csr``
+     - 1
+     - 5,256
+     - 681
+     - 0
+     - 0
+     - 905.0
+   * - ``pst_axi``
+     - 1
+     - 3,206
+     - 447
+     - 0
+     - 0
+     - 777.0
+   * - ``(top level)``, with ``pst_sdn``
+     - 1
+     - 1,345
+     - 318
+     - 0
+     - 0
+     - 1,327.3
+   * - Total
+     -
+     - 888,742
+     - 117,045
+     - 48
+     - 342
+     - -41.2
+
+The worst slack is -41.2 ps and the total negative slack is -10,786.9 ps
+over 121,116 timed endpoints. Every failing endpoint is in the S1WC lookup
+stage of ``pst_pwc``, and 22,471 endpoints of ``pst_pwc`` are under the
+222 ps margin. The worst path runs from ``u_pwc/u_s1wc/pwc_written_s1[46]``
+through the stale mask, the level pick and the lowest-entry select (to
+about 1,230 ps), the 64-way read of the selected entry (to about 1,550 ps)
+and the parity tree (to about 1,890 ps) into the clear of ``u_pwc/u_s1wc/valids[4]``, and the same
+select reaches the ``rsp_entry`` register. This is the stage that the Walk
+cache area section describes. ``syn/synth.sh pwc`` gave 226.7 ps on the RTL
+before the filled bit with the speed script, so part of the difference is
+the mapping.
+
+No path between units is under the 222 ps margin. The ten worst crossing
+endpoints all come from the shootdown broadcast descriptor in ``pst_sdn``
+(flattened into the top level) and end in the data flops of one NTLB entry
+of ``pst_pwc``.
+``worst_10_exact`` is ``yes``, so every other crossing endpoint has at least
+574.1 ps of slack, among them the L1 to crossbar, slice to crossbar notice,
+walker to walk cache and walker to AXI and update engine paths, except where
+a path from a block port hides one (see Port budgets).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 36 50
+
+   * - Slack (ps)
+     - Start (``(top level)``, ``pst_sdn``)
+     - End (``u_pwc``)
+   * - 574.1
+     - ``u_sdn.bc_desc[2]``
+     - ``u_pwc/u_ntlb/pwc_entry[31][92]``
+   * - 574.1
+     - ``u_sdn.bc_desc[2]``
+     - ``u_pwc/u_ntlb/pwc_entry[31][91]``
+   * - 574.1
+     - ``u_sdn.bc_desc[2]``
+     - ``u_pwc/u_ntlb/pwc_entry[31][89]``
+   * - 574.1
+     - ``u_sdn.bc_desc[2]``
+     - ``u_pwc/u_ntlb/pwc_entry[31][90]``
+   * - 574.1
+     - ``u_sdn.bc_desc[2]``
+     - ``u_pwc/u_ntlb/pwc_entry[31][88]``
+   * - 574.1
+     - ``u_sdn.bc_desc[2]``
+     - ``u_pwc/u_ntlb/pwc_entry[31][87]``
+   * - 574.1
+     - ``u_sdn.bc_desc[2]``
+     - ``u_pwc/u_ntlb/pwc_entry[31][86]``
+   * - 574.1
+     - ``u_sdn.bc_desc[2]``
+     - ``u_pwc/u_ntlb/pwc_entry[31][85]``
+   * - 574.1
+     - ``u_sdn.bc_desc[2]``
+     - ``u_pwc/u_ntlb/pwc_entry[31][84]``
+   * - 574.1
+     - ``u_sdn.bc_desc[2]``
+     - ``u_pwc/u_ntlb/pwc_entry[31][83]``
+
+``make synth`` took 40 minutes 42 seconds on a machine shared with other
+builds. The synthesis step took 22 minutes 54 seconds at 1.37 GB peak, and
+the OpenSTA run about 19 minutes at 2.93 GB peak. The script exits with 2,
+because setup is not met.
+
 Full-size build
 ~~~~~~~~~~~~~~~
 
-``make synth`` was run on this tree with module sharing. Its log shows one
+``syn/synth.sh full`` was run on an earlier tree with module sharing and
+the speed script, at the time as ``make synth``. Its log shows one
 module per kind of unit after elaboration: two ``pst_l1tlb`` modules (ITLB
 and DTLB) for the sixteen L1 instances, one ``pst_l2slice`` for the four
 slices, three ``pst_l2_check`` modules (way checks with different
@@ -852,7 +1020,10 @@ Known issues
   takes SystemVerilog keywords as reserved words.
 * The full-size synthesis did not finish (see Full-size build), so the
   full-size cell counts, timing and paths between units are not measured.
-  The layout build was not synthesized.
+  It has not been run with the area script.
+* In the two-core build ``pst_pwc`` fails setup by 41.2 ps (total negative
+  slack -10,786.9 ps) in the S1WC lookup stage with the area script of
+  ``make synth`` (see Two-core build).
 * Only ``sdn``, ``axi`` and ``csr`` have a finished layout (see Layout
   results), and their hold slack at BC is 1.4 to 2.8 ps.
   ``make pnr`` does not wait for free memory before routing.
