@@ -57,6 +57,88 @@ Testbenches
      - ``tb_env``
      - Self-test of the top-level testbench models
 
+AXI4 memory model
+-----------------
+
+The top-level, walker and memory-port testbenches share one AXI4 memory model,
+``pst_tb_axi_mem`` (``dv/tb/pst_tb_axi_mem.sv``). Its words are held in a
+``pst_mem`` store (``dv/tb/pst_tb_mem.svh``) that the testbench creates and
+passes to the model, so the table builder, the tests and the model see the
+same memory. The store holds the exclusive monitor, with one reservation per
+AXI ID, and the per-word marks for poison, refused and broken exclusives and
+held reads. It flags any write by the block that changes more than the A, D or
+access-flag bit of a table word, and the model counts every read or write that
+is not a single 8-byte beat, reuses a busy ID or has the wrong strobes in
+``protocol_errors``. Read data is taken from the store when the beat is
+presented, and a write is made when its response is chosen.
+
+You can change the variables below at any time in a test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Variable
+     - Default
+     - Effect
+   * - ``fixed_latency``
+     - 0
+     - Cycles from address to response when not 0
+   * - ``min_latency``, ``max_latency``
+     - 2, 30
+     - Range of the uniform latency otherwise
+   * - ``ready_percent``
+     - 70
+     - Chance that ``ARREADY``, ``AWREADY`` and ``WREADY`` are high in a cycle
+   * - ``addr_hold``, ``ar_hold``, ``aw_hold``
+     - 0
+     - Hold both address channels, the read address channel or the write
+       address channel not ready
+   * - ``long_percent``, ``long_latency``
+     - 0, 300
+     - Chance that a response takes ``long_latency`` to twice that instead
+   * - ``response_percent``
+     - 100
+     - Chance that a due response is presented in a cycle
+   * - ``lose_exclusive``
+     - 0
+     - Number of the next exclusive writes that fail with ``OKAY``
+   * - ``exclusive_stall``
+     - empty
+     - Extra cycles for the exclusive reads of a word
+   * - ``write_poison``
+     - empty
+     - Error response for the writes of a word, which are not made
+
+The variables from ``ar_hold`` down draw no random number while they keep
+their defaults, so a testbench that leaves them alone sees the same traffic
+for a seed. The model also counts ``reads``, ``writes``,
+``exclusive_writes``, ``exclusive_fails`` and responses returned out of order
+(``out_of_order``).
+
+Each testbench sets the model up as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Testbench
+     - Settings
+   * - ``tb_top``, ``tb_env``
+     - The defaults. The timed tests set ``fixed_latency`` to 60 and
+       ``ready_percent`` to 100.
+   * - ``tb_walk``
+     - Reads of 60 cycles without back-pressure. Host and stage-2 tables are
+       written in host format and guest tables in guest format.
+   * - ``tb_axi``
+     - Latency of 1 to 40 cycles with 5 % of the responses at 300 to 600
+       cycles, responses presented in 90 % of the cycles, and the default
+       ready rate. Every word the test uses is filled with a hash of its
+       address before reset, and PA bits 40 to 43 mark poisoned words, words
+       that refuse exclusives, words whose reservation is broken in half of
+       the pairs and words whose writes fail. A word is in host format when
+       PA bit 4 is set and in guest format otherwise.
+
 Features and tests
 ------------------
 
@@ -91,6 +173,10 @@ A feature whose row names no cover point is checked by its tests alone.
        ``top_random``
      - ``c_miss_merge`` (hit by ``top_random`` and others, not by the
        ``top_merge_*`` tests, see below)
+   * - A miss arriving around the end of another core's walk of its page
+       makes no second walk
+     - ``top2_l2_fill_window``
+     -
    * - Crossbar hashing, credits and fill return
      - ``xbar_random``, ``xbar_light``, ``xbar_layout_random``,
        ``l2sys_random``, ``l2sys_light``, ``l2sys_layout_random``
@@ -356,6 +442,25 @@ are still on their way, which is the case of ``c_old_fill_gate``. Every response
 by the reference model, and the test fails when an INVLPG takes more than 48
 cycles.
 
+L2 fill window
+--------------
+
+``top2_l2_fill_window`` makes two cores miss on one page so that the second
+miss reaches the slice in each cycle around the end of the first walk. Both
+cores run one host context, and the memory answers every read in 60 cycles
+without back-pressure. The test maps one level-3 table of fresh 4 KiB pages
+with the access flag set, warms the walk caches on it and times two lone
+walks, which must take the same number of cycles from acceptance to the read
+data of the leaf descriptor. For each offset from -24 to 48 cycles it then
+looks up a fresh page on core 0 and the same page on core 1, accepted that
+many cycles from the leaf data of core 0's walk. Each offset must give two
+translations that the reference model accepts, with the expected PA, exactly
+one read of the page's leaf descriptor on the AXI port, and answers within
+the bound of the Answer time section of the specification. The leaf is
+counted, not every read, because the walk caches can hold the upper levels.
+One read per offset means that a miss arriving after the first walk result
+joins that result or hits the fill instead of walking again.
+
 Cover points
 ------------
 
@@ -602,8 +707,8 @@ Every file is above the 90% aim. The lowest expression figure is that of
 ``rtl/pst_walk_ctl.v`` (94.7%). Of its 17 unhit points, 2 need a walk of over
 1,048,575 cycles, 8 need a read and an update answer for one context in one
 cycle, 1 is reached only at eight walkers by a case the two-walker build
-cannot make, and 6 lie in logic that no input reaches (see the README known
-issues).
+cannot make, and 6 lie in logic that no input reaches (see the Known issues page,
+Design).
 
 All 65 cover points were hit, ``c_old_fill_gate`` among them (27 times).
 
@@ -674,6 +779,283 @@ and the progress of an MSHR within the Answer time bound is not proved. The
 8-cycle return bound and the 13-cycle request bound are derived from the
 slice guide's rules, because the specification gives only the round-robin
 order.
+
+Mutation table
+--------------
+
+The mutation table ``dv/mutants.tsv`` holds deliberate test bugs. Each row is
+a one-line fault in one RTL file, given as the line's old text, its new text
+and the test that must catch it. ``scripts/mutants.py run`` applies a row to a
+copy of ``rtl/``, ``dv/`` and ``formal/``, never to the product, builds the
+copy and runs the named test on it. The row is killed when the test fails, by
+a check, an assertion or the testbench's cycle watchdog. A build error or a
+wall-clock time-out is no kill. Each named test must first pass on an
+unmutated copy, or its rows count for nothing.
+
+Rows 1 to 30 were drawn once with ``shuf`` (seed 20261220), half in control
+logic. Rows 31 to 73 were placed by hand with ``scripts/mutants.py place`` on
+lines where a slip is likely (a compare, a handshake term, an age or epoch
+test, a counter bound or a reset value), so that every RTL file with control
+logic has at least two rows and ``pst_l2_mshr.v``, ``pst_walk_ctl.v``,
+``pst_l1_missq.v``, ``pst_l1_slots.v`` and ``pst_sdn.v`` at least four.
+``pst_top.v`` holds only wiring and has none. A section line in the table
+separates the placed rows from the drawn ones, and every new text comes from
+the script's fixed operator list. The table was committed before any row ran,
+a row leaves it only if it does not build or its line is gone, and later draws
+only add rows.
+
+The test of a row is either a test name from a ``tests.txt`` file or a
+SymbiYosys proof, written ``formal:<folder>/<file>.sby`` with an optional
+``:<task>``. A proof that fails kills the row and a proof that passes lets it
+survive. An error, an undecided proof or a time-out is neither, and the run
+reports it as ``proof-error``, ``proof-unknown`` or ``timeout``. The witness
+converter of the installed SymbiYosys can stop with an error after ``abc
+bmc3`` has found a counterexample. The script then counts the engine's own
+verdict and says so in its output.
+
+A row that survives gets a stronger test, a new test case, an equivalence
+proof under ``dv/eqy/`` (``row<id>.eqy`` for eqy, ``row<id>.sby`` for a
+SymbiYosys miter), or a waiver with its reason in
+``dv/mutants_survivors.txt``. At most two rows are waived.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Command
+     - Rows
+   * - ``make mutants``
+     - Rows 1 to 30, in CI (``MUTANTS_CI_ROWS`` in the ``Makefile``)
+   * - ``make mutants-all``
+     - The whole table, outside CI
+
+You can also run chosen rows with ``scripts/mutants.py run --rows 31-73``,
+and select further with ``--origin placed``, ``--unit l2slice`` and
+``--jobs``. Each run writes ``build/mutants/results.tsv`` with the status and
+the processor seconds of every row and baseline, and prints the total.
+
+Placed rows
+~~~~~~~~~~~
+
+The first check that failed is named for each killed row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 18 22 54
+
+   * - Row
+     - File
+     - Test
+     - Result
+   * - 31
+     - ``pst_l2_mshr.v``
+     - ``l2slice_starve``
+     - Killed, ``a_park_reserves`` of ``pst_l2slice_sva``
+   * - 32
+     - ``pst_l2_mshr.v``
+     - ``l2slice_random``
+     - Killed, ``a_replay_open`` of ``pst_l2_mshr_sva``
+   * - 33
+     - ``pst_l2_mshr.v``
+     - ``l2slice_random``
+     - Killed, ``a_waiter_count`` of ``pst_l2slice_sva``
+   * - 34
+     - ``pst_l2_mshr.v``
+     - ``l2slice_random``
+     - Killed, ``a_open_held`` of ``pst_l2_mshr_sva``
+   * - 35
+     - ``pst_walk_ctl.v``
+     - ``walk_modes``
+     - Killed, ``a_rd_one`` of ``pst_walk_sva``
+   * - 36
+     - ``pst_walk_ctl.v``
+     - ``walk_timeout``
+     - Killed, ``a_once_bound`` of ``pst_walk_once_sva``
+   * - 37
+     - ``pst_walk_ctl.v``
+     - ``walk_random_s1``
+     - Killed, wrong fault record at cycle 13 (2,989 errors)
+   * - 38
+     - ``pst_walk_ctl.v``
+     - ``walk_stale_timeout`` (new)
+     - Killed, a second result for an MSHR that no longer waits, at cycle 812. It survived ``walk_stale_ends_s1``, where no stale walk ends in an error
+   * - 39
+     - ``pst_l1_missq.v``
+     - ``l1tlb_dtlb_random``
+     - Killed, a lookup open for 3,000 cycles at cycle 3,007
+   * - 40
+     - ``pst_l1_missq.v``
+     - ``l1tlb_dtlb_random``
+     - Killed, wrong translation at cycle 81
+   * - 41
+     - ``pst_l1_missq.v``
+     - ``l1tlb_dtlb_random``
+     - Killed, a miss-queue ID reused while open at cycle 22
+   * - 42
+     - ``pst_l1_missq.v``
+     - ``l1tlb_dtlb_random``
+     - Killed, ``a_mreq_hold`` of ``pst_l1tlb_sva``
+   * - 43
+     - ``pst_l1_slots.v``
+     - ``l1tlb_dtlb_random``
+     - Killed, wrong translation at cycle 24
+   * - 44
+     - ``pst_l1_slots.v``
+     - ``l1tlb_dtlb_random``
+     - Killed, ready low in the first cycle after reset
+   * - 45
+     - ``pst_l1_slots.v``
+     - ``l1tlb_dtlb_random``
+     - Killed, a fill answer not sent in the cycle after the fill (cycle 19)
+   * - 46
+     - ``pst_sdn.v``
+     - ``sdn_directed``
+     - Killed, ``a_done_bound`` of ``pst_sdn_sva`` (command older than 48 cycles)
+   * - 47
+     - ``pst_sdn.v``
+     - ``sdn_directed``
+     - Killed, ``a_epoch_advance`` of ``pst_sdn_sva``
+   * - 48
+     - ``pst_rr_arb.v``
+     - ``l2slice_starve``
+     - Survived, waived in ``dv/mutants_survivors.txt``: the arbiter becomes fixed-priority, and no test checks the pick order
+   * - 49
+     - ``pst_rr_arb.v``
+     - ``l2slice_random``
+     - Killed, ``a_walk_unique`` of ``pst_l2slice_sva``
+   * - 50
+     - ``pst_walk_arb.v``
+     - ``walk_modes``
+     - Killed, an error result where a translation was expected, at cycle 14
+   * - 51
+     - ``pst_walk_arb.v``
+     - ``walk_modes``
+     - Killed, the testbench's cycle watchdog
+   * - 52
+     - ``pst_l1_errcnt.v``
+     - ``l1tlb_dtlb_errcount``
+     - Killed, 2,015 corrupt entries counted against 7 at cycle 204
+   * - 53
+     - ``pst_l1_errcnt.v``
+     - ``l1tlb_dtlb_errcount``
+     - Killed, ``a_ras_count`` of ``pst_l1tlb_sva``
+   * - 54
+     - ``pst_l2_check.v``
+     - ``l2slice_shared_root`` (new)
+     - Killed, wrong translation at cycle 294. It survived ``l2slice_random``, where every context has its own root
+   * - 55
+     - ``pst_l2_check.v``
+     - ``l2slice_random``
+     - Killed, a hit that fails its permission check at cycle 52
+   * - 56
+     - ``pst_walk_chk.v``
+     - ``walk_modes``
+     - Killed, wrong status at cycle 80
+   * - 57
+     - ``pst_walk_chk.v``
+     - ``walk_faults``
+     - Survived, proved equivalent by ``dv/eqy/row57.eqy``
+   * - 58
+     - ``pst_walk_out.v``
+     - ``walk_batch_epoch`` (new)
+     - Killed, a result with the next epoch during a batch, at cycle 76. It survived ``walk_stale_global`` and ``walk_random_s1``, whose batches rarely span a result
+   * - 59
+     - ``pst_walk_out.v``
+     - ``walk_modes``
+     - Killed, more than one result in a cycle at cycle 221
+   * - 60
+     - ``pst_pwc_store.v``
+     - ``pwc_s1``
+     - Killed, an unexpected error event at cycle 66
+   * - 61
+     - ``pst_l1tlb.v``
+     - ``l1tlb_dtlb_random``
+     - Killed, a lookup open for 3,000 cycles at cycle 3,007
+   * - 62
+     - ``pst_adupd.v``
+     - ``axi_adupd_s1``
+     - Killed, the testbench's drain watchdog at cycle 40,001
+   * - 63
+     - ``pst_ras.v``
+     - ``ras_s1``
+     - Killed, wrong ``IRQ_STATUS`` at cycle 2
+   * - 64
+     - ``pst_l2_inv.v``
+     - ``l2slice_sweep``
+     - Killed, stale translation at cycle 3,013
+   * - 65
+     - ``pst_pwc.v``
+     - ``pwc_s1``
+     - Killed, live entries disagree with the arrays at cycle 111
+   * - 66
+     - ``pst_sram_1p.v``
+     - ``l2slice_random``
+     - Killed, a hit on a splintered entry at cycle 195
+   * - 67
+     - ``pst_sram_1p.v``
+     - ``l2slice_random``
+     - Killed, a hit on a splintered entry at cycle 176
+   * - 68
+     - ``pst_walk_out.v``
+     - ``formal:walk/pst_walk.sby``
+     - Survived (dropped result): this proof checks no answer bound
+   * - 69
+     - ``pst_walk_ctl.v``
+     - ``formal:walk/pst_walk.sby``
+     - Killed, the one-result assertion fails at step 13 (duplicated result)
+   * - 70
+     - ``pst_walk_ctl.v``
+     - ``formal:walk/pst_walk.sby``
+     - Survived (result held forever): this proof checks no answer bound
+   * - 71
+     - ``pst_l2_mshr.v``
+     - ``formal:mshr/pst_mshr.sby:once``
+     - Killed, the engine's counterexample at frame 15 (dropped answer), after which the witness converter stopped with an error
+   * - 72
+     - ``pst_l2_mshr.v``
+     - ``formal:mshr/pst_mshr.sby:once``
+     - Killed, the engine's counterexample at frame 19 (duplicated answer), after which the witness converter stopped with an error
+   * - 73
+     - ``pst_l2_mshr.v``
+     - ``formal:mshr/pst_mshr.sby:once``
+     - Survived (answer held forever): this task checks no answer bound
+
+Rows 68 to 73 are the dropped, duplicated and held results that the walker and
+MSHR proofs must catch. This tree's walker proof checks at most one result per
+cycle and only for a waiting request, and the MSHR task ``once`` checks that
+a request is held in exactly one place and answered once, so neither checks an
+answer bound and rows 68, 70 and 73 survive. When the walker proof gains its
+bound task, ``formal:walk/pst_walk.sby`` runs every task of the file and fails
+the row if any fails.
+
+Processor time
+~~~~~~~~~~~~~~
+
+The figures below were measured with a warm shared ccache on a loaded machine,
+with the processor time of every build, simulation and proof charged to its
+row or baseline.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 20 46
+
+   * - Rows
+     - Processor time
+     - Command
+   * - 1 to 30, with 15 baselines and the proofs of rows 16 and 28
+     - 25.4 minutes (rows 15.6, baselines 4.9, proofs 4.9)
+     - ``scripts/mutants.py run --rows 1-30 --jobs 2``
+   * - 31 to 73, with 18 baselines and the proof of row 57
+     - 16.5 minutes (rows 13.4, baselines 2.2, proof 0.8)
+     - ``scripts/mutants.py run --origin placed --jobs 2``
+
+The whole table therefore costs at most 41.9 processor-minutes, less where the
+two halves share a baseline (``make mutants-all`` was not timed as one run).
+The placed rows cost 1 to 33 processor-seconds each, apart from rows 49 and
+51 (130 seconds each) and row 57 (152 seconds with its proof). CI runs only
+rows 1 to 30, because every placed row adds processor time to ``make ci``,
+whose two-core time is already estimated at about 100 minutes (see the Known
+issues page).
 
 Answer time, stalled memory and error counts
 --------------------------------------------
