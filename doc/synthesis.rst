@@ -414,7 +414,9 @@ Two-core build
 
 ``make synth`` synthesizes the layout build (``pst_top`` with
 ``NUM_CORES=2``, ``NUM_SLICES=2``, ``NUM_WALKERS=8``) as one design, maps it
-to ASAP7 with the area script and times it unplaced at the slow corner.
+to ASAP7 with the area script and times it unplaced at the slow corner. The
+figures below come from the RTL before the removal of the unreachable walker
+control logic (``pst_walk_ctl``), which was not synthesized again.
 Elaboration builds one module per kind of unit, so the two DTLBs, the two
 ITLBs and the two slices share their modules. ``pst_sdn`` falls under the
 keep size and is flattened into ``pst_top``, so its logic counts as
