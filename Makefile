@@ -40,8 +40,9 @@ netlist-test:
 netlist-reset:
 	syn/netlist.sh reset
 
-# CI runs the drawn rows within their processor-time budget; mutants-all runs the whole table
-MUTANTS_CI_ROWS := 1-30
+# CI runs the drawn rows and the proof rows within their processor-time budget; mutants-all runs
+# the whole table
+MUTANTS_CI_ROWS := 1-30,68-70
 
 mutants:
 	python3 scripts/mutants.py run --rows $(MUTANTS_CI_ROWS) --known dv/mutants_survivors.txt
