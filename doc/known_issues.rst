@@ -72,15 +72,24 @@ Failing tests: none. ``dv/known_failures.txt`` is empty.
 Timing, synthesis and layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- ``make synth`` of the full-size design has not finished. With one module per
-  kind of unit it was stopped after 95 minutes while mapping ``pst_pwc`` (17 of
-  the modules done), so no full-size cell count, slack, TNS or list of paths
-  between units exists. The paths between units are covered only by the port
-  budgets of the unit runs (``doc/synthesis.rst``, Port budgets).
+- The two-core, two-slice build fails setup in ``make synth`` by 41.2 ps
+  (TNS -10,786.9 ps, 342 endpoints, all in the S1WC of ``pst_pwc``). The
+  S1WC lookup stage selects an entry, reads it through a 64-way multiplexer,
+  checks its parity and clears it in one cycle. The fix, registering the
+  selected entry and its valid, parity and filled bits at the end of S1 and
+  checking parity in S2, changes the walk-cache lookup latency and was not
+  made. That run mapped the build with the flow's area script and read the
+  walker control before its last change.
+- The full-size design (``syn/synth.sh full``) has not been synthesized. With
+  one module per kind of unit and the speed script it was stopped after 95
+  minutes while mapping ``pst_pwc``, and it has not been run with the area
+  script, so no full-size figures exist.
+- The search for paths between units in ``make synth`` keeps one path per
+  endpoint for each set of unit pins, so it can miss a crossing path where a
+  worse path from a block port reaches the same endpoint through the same
+  pins.
 - ``pst_pwc`` meets the 222 ps margin by 4.7 ps only (226.7 ps, ``syn/synth.sh
   pwc``), on the path from the broadcast descriptor into the NTLB records.
-- The S1WC lookup stage still selects an entry, reads it through a 64-way
-  multiplexer, checks its parity and clears it in one cycle.
 - The walk caches were made smaller by 13 % of mapped cells (194,530 to
   169,363), not more, because the per-entry compares dominate.
 - Module sharing in ``syn/synth.sh`` relies on a slang option that the
@@ -150,9 +159,6 @@ Design
   lookup (design review row 32) is derived from the RTL and measured in one
   unit test (``l1tlb_dtlb_free_round``), not proven, and no top-level test
   comes near the widened bound.
-- ``rtl/pst_walk_ctl.v`` holds logic that no input reaches: the S2LK wait
-  branch, the engine check in the stepping phase, the stale terms of the
-  fill phase and the S1WC-fill arbiter, which never has two requesters.
 - The walker's held-update and update-timeout paths are reached only in the
   walker unit tests, through a testbench stall, because ``pst_adupd`` never
   holds back a context that the walker offers.
@@ -172,9 +178,18 @@ Design
   miss per four cycles.
 - A fill that is ready in a broadcast cycle leaves that S0 slot empty, so at
   most one lookup slot is lost per broadcast cycle.
-- A miss that arrives after its MSHR's first walk result walks again instead
-  of merging, and the same page can then be held in two 4 KiB ways. The L1's
-  same-class join can also send two requests for one page from one TLB.
+- The L1's same-class join can send two requests for one page from one TLB.
+- After a fault or error result, a miss of the same page walks again in its
+  own MSHR, and that result is not written while the first MSHR may still
+  write. This keeps the walks per MSHR at six.
+- A miss in the fill window that fails the held translation's permission
+  check (a store to a clean page, say) walks without writing, so a later
+  store pays one more walk.
+- Two MSHR keys that differ only in the stage-2 root share an L2 tag and can
+  both be written, into two ways. No test builds such keys.
+- A global page filled from two contexts with different tag IDs or stage-1
+  roots sits in two ways with different tags, and the lower way wins. The
+  duplicate-way checker compares whole tags and does not flag it.
 - In the DTLB, while no miss-queue entry is spare beyond the waiting
   replays, a new miss that cannot join becomes a replay and pays at least two
   more cycles. A miss that reaches stage 2 in the fill cycle of its page
@@ -193,15 +208,11 @@ Design
 Verification
 ~~~~~~~~~~~~
 
-- CI is estimated at about 100 minutes on two cores (not measured), close to
-  the 120-minute limit. Its processor time rose from 131 to 202.8 minutes,
-  mostly because the L1 checkers are now bound at the top level (the
-  full-size top-level build took 1,402 s against about 330 s), and because
-  the crossbar checker ``pst_xbar_once_sva`` makes the crossbar unit tests
-  about 20 times slower. Binding the L1 checkers in the two-core top-level
-  build only would recover most of it.
-- The L1 checkers now run in every top-level test, and the incremental form
-  of their duplicate check ran in the L1 unit tests and in CI only.
+- The L1 checkers run in the L1 unit tests and the two-core top-level build
+  only, not in the full-size top-level tests.
+- Coverage builds instrument ``rtl/`` only (``dv/coverage.vlt``), so lines of
+  the checkers and testbenches are not measured. The checkers' cover points
+  are kept.
 - The answer-time monitor counts every invalidation and every L1 flip since
   reset (ITLB flips included) for the ``9 * T_L2`` term too, so it
   over-counts.
@@ -215,9 +226,9 @@ Verification
   as ERROR without a trace in ``make formal``, and the crossbar return proof
   took 832 s on a loaded machine against the 1,200 s limit per proof file.
 - The expression points of ``rtl/pst_walk_ctl.v`` that no test reaches need a
-  walk of over 1,048,575 cycles (2 points) or a read and an update answer for
-  one context in one cycle (8 points), or lie in the logic that no input
-  reaches (6 points).
+  walk of over 1,048,575 cycles (2 points), a read and an update answer for
+  one context in one cycle (8 points), or eight walkers for a case that the
+  two-walker build cannot make (1 point).
 - The netlist checks, the layouts and ``make synth`` are outside CI, so a
   change can pass CI and break them.
 - In the CI test run the full-size top-level build counts cover points only,
@@ -233,10 +244,19 @@ Verification
 - A mutation row whose line is deleted while an identical line remains is
   applied to that other line, and a row whose text is gone does not fail
   ``make mutants``.
-- The exactly-once proof of the walker (``formal/walk``) is bounded at depth 23
-  with one slice and two MSHR IDs, and its answer bound is not proved. The
-  checker ``pst_walk_once_sva`` uses an end allowance of 24 cycles that the
-  specification does not state, and it runs only in the walker unit tests.
+- The walker's answer bound (``formal/walk``, tasks ``bound_one`` and
+  ``bound_two``) is checked only to depth 60. That covers requests accepted
+  in the first six cycles after reset and no walk restarted by an
+  invalidation. An unbounded ``abc pdr`` run stopped undecided at frame 55
+  after 25 minutes.
+- The walker proofs fix the walk limit at 4 and cut the data inputs (walker
+  guide). A cover run at that limit reached a timeout result at cycle 12 and
+  no translation by cycle 25, where it was stopped, so the proofs mostly see
+  walks that end by timeout or fault, and translations are checked only in
+  simulation.
+- On a loaded machine the walker proof ``owned_two`` took 1,517 s of wall
+  time, over the 1,200 s that ``make formal`` gives each proof file, so the
+  target can fail for time alone on a busy machine.
 - The no-stale-fill proof (``formal/nostale``) has abstract walker, slice,
   crossbar and L1 agents with restricted tag and page bits. Its checker
   ``pst_nostale_sva`` runs in every top-level test, but a planted stale fill is
@@ -255,8 +275,17 @@ Verification
   and MSHRs, no faults or updates; the park model has one MSHR, two park
   slots and no invalidations), and ``make model`` was not run in full after
   the park and fill-slot changes. ``doc/models.rst`` lists what they leave out.
-- Three AXI memory models exist (``dv/tb/pst_tb_axi_mem.sv`` for the top level,
-  and one each in the walker and the memory-port unit testbenches).
+- ``axi_port_stall`` reaches a read taken in its cancel cycle only on some
+  seeds (4 of seeds 4 to 9), and the memory-port unit testbench's coverage of
+  retry exhaustion and write errors also depends on the seed.
+- Mutation row 48 (the round-robin pointer held at zero) is waived. No test
+  checks an arbiter's pick order, and ``l2slice_starve`` only moves from a
+  worst park of 216 to 227 cycles.
+- CI runs mutation rows 1 to 30 and the walker proof rows 68 to 70. The
+  other placed rows run in ``make mutants-all``, outside CI.
+- For mutation rows 71 and 72, SymbiYosys's trace converter crashes after
+  ``abc bmc3`` finds a counterexample, and ``scripts/mutants.py`` counts the
+  engine's verdict.
 
 Later work, not built: five-level guest paging, 16 KiB and 64 KiB host
 granules, stage-2 dirty logging, sequential-miss prefetch, per-VMID L2
