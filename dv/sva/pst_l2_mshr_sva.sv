@@ -12,6 +12,8 @@ module pst_l2_mshr_sva (
     wreq,
     wrsp_valid,
     wrsp_mshr,
+    wrsp_rec,
+    bc_valid,
     fwd_grant,
     fwd_dest,
     fwd_mqid,
@@ -21,6 +23,16 @@ module pst_l2_mshr_sva (
   parameter NUM_MSHRS = 8;
   parameter NUM_WAITERS = 16;
   parameter NUM_REPLAYS = 4;
+
+  // Longest walk from an MSHR's walk request to its result, and the cycles
+  // that one forward or one replay can wait, as the slice checker takes them
+  parameter WALK_LIMIT = 1000;
+  parameter FORWARD_LIMIT = 16;
+  parameter REPLAY_LIMIT = 16;
+  localparam WALKS_PER_MSHR = 6;
+  localparam MSHR_LIFE = WALKS_PER_MSHR * (WALK_LIMIT + NUM_WAITERS * FORWARD_LIMIT) + 3 * NUM_MSHRS;
+  localparam ANSWER_LIMIT = 2 * MSHR_LIFE + NUM_WAITERS * FORWARD_LIMIT + NUM_REPLAYS * REPLAY_LIMIT;
+  localparam BC_ALLOWANCE = 2 * WALKS_PER_MSHR * WALK_LIMIT;
 
   `include "pst_defs.vh"
 
@@ -38,6 +50,8 @@ module pst_l2_mshr_sva (
   input [WREQ_W-1:0] wreq;
   input wrsp_valid;
   input [MSHR_ID_W-1:0] wrsp_mshr;
+  input [RREC_W-1:0] wrsp_rec;
+  input bc_valid;
   input fwd_grant;
   input [TLB_ID_W-1:0] fwd_dest;
   input [MQ_ID_W-1:0] fwd_mqid;
@@ -45,6 +59,8 @@ module pst_l2_mshr_sva (
 
   wire [ID_W-1:0] s3_id = {s3_req[SREQ_SRC_LSB+:TLB_ID_W], s3_req[MREQ_MQID_LSB+:MQ_ID_W]};
   wire [ID_W-1:0] fwd_id = {fwd_dest, fwd_mqid};
+  wire [CTX_W+PN_W-1:0] s3_key = {s3_req[MREQ_CTX_LSB+:CTX_W], s3_req[MREQ_VPN_LSB+:PN_W]};
+  wire [CTX_W+PN_W-1:0] wreq_key = {wreq[MREQ_CTX_LSB+:CTX_W], wreq[MREQ_VPN_LSB+:PN_W]};
   wire s3_new_miss = s3_valid && s3_miss && !s3_replay;
   wire s3_replay_hit = s3_valid && !s3_miss && s3_replay;
 
@@ -61,23 +77,67 @@ module pst_l2_mshr_sva (
     end
   end
 
+  // Key, age and broadcast count of each open request
+  logic [CTX_W+PN_W-1:0] key_q[NUM_IDS];
+  logic [31:0] age_q[NUM_IDS];
+  logic [31:0] bc_seen_q[NUM_IDS];
+  logic [31:0] bc_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bc_count_q <= '0;
+      for (int i = 0; i < NUM_IDS; i++) age_q[i] <= '0;
+    end else begin
+      if (bc_valid) bc_count_q <= bc_count_q + 1;
+      for (int i = 0; i < NUM_IDS; i++) begin
+        if (open_q[i]) age_q[i] <= age_q[i] + 1;
+      end
+      if (s3_new_miss) age_q[s3_id] <= 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_new_miss) begin
+      key_q[s3_id] <= s3_key;
+      bc_seen_q[s3_id] <= bc_count_q;
+    end
+  end
+
+  // Open requests past the answer limit, widened for every broadcast cycle
+  logic late;
+
+  always_comb begin
+    late = 1'b0;
+    for (int i = 0; i < NUM_IDS; i++) begin
+      if (open_q[i] && age_q[i] > ANSWER_LIMIT + (bc_count_q - bc_seen_q[i]) * BC_ALLOWANCE)
+        late = 1'b1;
+    end
+  end
+
   // Places that hold each open request
   logic [NUM_IDS-1:0] held;
+  logic held_twice;
   logic two_open;
   logic [NUM_WAITERS-1:0] waiter_orphan;
   logic fault_mismatch;
 
   always_comb begin
     held = '0;
+    held_twice = 1'b0;
     for (int w = 0; w < NUM_WAITERS; w++) begin
-      if (pst_l2_mshr.wt_valid_q[w])
+      if (pst_l2_mshr.wt_valid_q[w]) begin
+        if (held[{pst_l2_mshr.wt_dest_q[w], pst_l2_mshr.wt_mqid_q[w]}]) held_twice = 1'b1;
         held[{pst_l2_mshr.wt_dest_q[w], pst_l2_mshr.wt_mqid_q[w]}] = 1'b1;
+      end
     end
     for (int r = 0; r < NUM_REPLAYS; r++) begin : b_park
       logic [SREQ_W-1:0] parked;
       parked = pst_l2_mshr.rp_req_q[(pst_l2_mshr.rp_head_q+r)%NUM_REPLAYS];
-      if (r < pst_l2_mshr.rp_count_q)
+      if (r < pst_l2_mshr.rp_count_q) begin
+        if (held[{parked[SREQ_SRC_LSB+:TLB_ID_W], parked[MREQ_MQID_LSB+:MQ_ID_W]}])
+          held_twice = 1'b1;
         held[{parked[SREQ_SRC_LSB+:TLB_ID_W], parked[MREQ_MQID_LSB+:MQ_ID_W]}] = 1'b1;
+      end
     end
 
     two_open = 1'b0;
@@ -102,9 +162,12 @@ module pst_l2_mshr_sva (
          pst_l2_mshr.ms_user_q[pst_l2_mshr.wt_mshr_q[pst_l2_mshr.fwd_idx_q]]);
   end
 
-  // Walk requests waiting for their result, by MSHR
+  // Walk requests waiting for their result, by MSHR, with the key of the
+  // last walk and the record it returned
   logic [NUM_MSHRS-1:0] walk_q;
-  wire  [MSHR_ID_W-1:0] walk_id = wreq[MREQ_MQID_LSB+:MSHR_ID_W];
+  logic [CTX_W+PN_W-1:0] walk_key_q[NUM_MSHRS];
+  logic [RREC_W-1:0] walk_rec_q[NUM_MSHRS];
+  wire [MSHR_ID_W-1:0] walk_id = wreq[MREQ_MQID_LSB+:MSHR_ID_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,6 +178,14 @@ module pst_l2_mshr_sva (
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (wreq_valid && wreq_ready && walk_id < NUM_MSHRS) walk_key_q[walk_id] <= wreq_key;
+    if (wrsp_valid && wrsp_mshr < NUM_MSHRS && walk_q[wrsp_mshr]) walk_rec_q[wrsp_mshr] <= wrsp_rec;
+  end
+
+  // The forwarded waiter's MSHR, whose last walk must be of the waiter's key
+  wire [MSHR_ID_W-1:0] fwd_mshr = MSHR_ID_W'(pst_l2_mshr.wt_mshr_q[pst_l2_mshr.fwd_idx_q]);
+
   // Answer each request once, and only while it is open
   a_new_id_free :
   assert property (@(posedge clk) disable iff (!rst_n) s3_new_miss |-> !open_q[s3_id]);
@@ -123,9 +194,20 @@ module pst_l2_mshr_sva (
   a_replay_open :
   assert property (@(posedge clk) disable iff (!rst_n) s3_valid && s3_replay |-> open_q[s3_id]);
 
-  // Keep every open request in a waiter or the park queue
+  // Keep every open request in exactly one waiter or park slot
   a_open_held :
   assert property (@(posedge clk) disable iff (!rst_n) (open_q & ~held) == '0);
+  a_held_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !held_twice);
+
+  // Answer only with the result of a walk of the request's own page
+  a_fwd_own_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fwd_grant |-> walk_key_q[fwd_mshr] == key_q[fwd_id] && fwd_rec == walk_rec_q[fwd_mshr]);
+
+  // Answer every request within the limit
+  a_answer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !late);
 
   // One open MSHR per key, and no waiter of a free MSHR
   a_one_open_per_key :
@@ -160,6 +242,8 @@ bind pst_l2_mshr pst_l2_mshr_sva #(
     .wreq(wreq),
     .wrsp_valid(wrsp_valid),
     .wrsp_mshr(wrsp_mshr),
+    .wrsp_rec(wrsp_rec),
+    .bc_valid(bc_valid),
     .fwd_grant(fwd_grant),
     .fwd_dest(fwd_dest),
     .fwd_mqid(fwd_mqid),

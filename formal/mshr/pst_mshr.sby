@@ -6,17 +6,17 @@ cover
 
 [options]
 own: mode prove
-once: mode bmc
-once: depth 30
-page: mode bmc
-page: depth 24
+once: mode prove
+once: depth 6
+page: mode prove
+page: depth 6
 cover: mode cover
 cover: depth 20
 
 [engines]
 own: abc pdr
-once: abc bmc3
-page: abc bmc3
+once: smtbmc yices
+page: smtbmc yices
 cover: smtbmc boolector
 
 [script]

@@ -28,7 +28,8 @@ module pst_mshr_formal (
     bc_valid,
     fwd_grant,
     trk_src,
-    trk_mqid
+    trk_mqid,
+    s0_busy
 );
 
   localparam NUM_MSHRS = 2;
@@ -73,6 +74,7 @@ module pst_mshr_formal (
   input fwd_grant;
   input [TLB_ID_W-1:0] trk_src;
   input [MQ_ID_W-1:0] trk_mqid;
+  input s0_busy;
 
   // Build a request from its free fields and take it apart again
   function automatic [SREQ_W-1:0] make_req;
@@ -390,6 +392,7 @@ module pst_mshr_formal (
   // Copies of the tracked request, and replays of the parked head
   reg [2:0] trk_copies;
   reg replay_whole;
+  reg parked_whole;
 
   always @(*) begin
     trk_copies   = 3'd0;
@@ -408,11 +411,16 @@ module pst_mshr_formal (
       if (u_dut.wt_valid_q[w] && u_dut.wt_dest_q[w] == trk_src && u_dut.wt_mqid_q[w] == trk_mqid)
         trk_copies = trk_copies + 1'b1;
     end
+    parked_whole = 1'b1;
     for (r = 0; r < NUM_REPLAYS; r = r + 1) begin
       if (r < u_dut.rp_count_q && is_trk(
               req_fields(u_dut.rp_req_q[(u_dut.rp_head_q+r)%NUM_REPLAYS])
           ))
         trk_copies = trk_copies + 1'b1;
+      if (r < u_dut.rp_count_q && u_dut.rp_req_q[(u_dut.rp_head_q+r)%NUM_REPLAYS] != make_req(
+              req_fields(u_dut.rp_req_q[(u_dut.rp_head_q+r)%NUM_REPLAYS])
+          ))
+        parked_whole = 1'b0;
     end
   end
 
@@ -420,6 +428,17 @@ module pst_mshr_formal (
   wire fwd_reg_ok = !u_dut.fwd_valid_q || (u_dut.wt_valid_q[u_dut.fwd_idx_q] &&
       u_dut.fwd_dest_q == u_dut.wt_dest_q[u_dut.fwd_idx_q] &&
       u_dut.fwd_mqid_q == u_dut.wt_mqid_q[u_dut.fwd_idx_q]);
+
+  // The walk request register names an MSHR that waits to send its walk
+  reg states_ok;
+
+  always @(*) begin
+    states_ok = !u_dut.wq_busy_q ||
+        (u_dut.ms_valid_q[u_dut.wq_idx_q] && u_dut.ms_state_q[u_dut.wq_idx_q] == 2'd0);
+    for (m = 0; m < NUM_MSHRS; m = m + 1) begin
+      if (u_dut.ms_state_q[m] == 2'd3) states_ok = 1'b0;
+    end
+  end
 
   // Counters and pointers that agree with the entries they count
   reg [WT_CNT_W-1:0] waiters_free;
@@ -443,19 +462,39 @@ module pst_mshr_formal (
   (trk_copies == (trk_open_q ? 3'd1 : 3'd0)) &&
       (!trk_open_q || trk_in_pipe || trk_waits || trk_parked) &&
   // Keep parked requests whole, and replay the head
-  (!replay_valid || replay_req == make_req(
-      replay_fields
-  )) && replay_whole && fwd_reg_ok && counts_ok;
+  parked_whole && replay_whole && fwd_reg_ok && counts_ok;
 
   // Key and kind of each MSHR, its walk and its result
   reg page_helpers;
 
+  function automatic trk_same;
+    input [P_W-1:0] fields;
+    begin
+      trk_same = fields[F_KEY+:2] == trk_key_q &&
+          {fields[F_USER], fields[F_ACC+:ACC_W]} == trk_kind_q;
+    end
+  endfunction
+
   always @(*) begin
-    page_helpers = fwd_reg_ok && counts_ok && (!u_dut.fwd_valid_q || u_dut.wt_elig[u_dut.fwd_idx_q]);
+    page_helpers = fwd_reg_ok && counts_ok && states_ok &&
+        (!u_dut.fwd_valid_q || u_dut.wt_elig[u_dut.fwd_idx_q]);
     for (w = 0; w < NUM_WAITERS; w = w + 1) begin
+      if (u_dut.wt_valid_q[w] && !u_dut.ms_valid_q[u_dut.wt_mshr_q[w]]) page_helpers = 1'b0;
       if (u_dut.wt_valid_q[w] && u_dut.wt_dest_q[w] == trk_src && u_dut.wt_mqid_q[w] == trk_mqid &&
           ({u_dut.ms_ctx_q[u_dut.wt_mshr_q[w]][CTX_VMID_LSB], u_dut.ms_vpn_q[u_dut.wt_mshr_q[w]][0]} !=
            trk_key_q || {u_dut.wt_user_q[w], u_dut.wt_acc_q[w]} != trk_kind_q))
+        page_helpers = 1'b0;
+    end
+    for (r = 1; r <= 3; r = r + 1) begin
+      if (pipe_valid_q[r] && is_trk(pipe_fields_q[r]) && !trk_same(pipe_fields_q[r]))
+        page_helpers = 1'b0;
+    end
+    for (r = 0; r < NUM_REPLAYS; r = r + 1) begin
+      if (r < u_dut.rp_count_q && is_trk(
+              req_fields(u_dut.rp_req_q[(u_dut.rp_head_q+r)%NUM_REPLAYS])
+          ) && !trk_same(
+              req_fields(u_dut.rp_req_q[(u_dut.rp_head_q+r)%NUM_REPLAYS])
+          ))
         page_helpers = 1'b0;
     end
     for (m = 0; m < NUM_MSHRS; m = m + 1) begin
@@ -476,7 +515,7 @@ module pst_mshr_formal (
   // Answer only with the request's own page
   (!trk_fwd || fwd_key == trk_key_q) &&
   // Give a fault or an error only to a waiter of the same access
-  (!(trk_fwd && !fwd_ok) || fwd_kind == trk_kind_q) && page_helpers;
+  (!(trk_fwd && !fwd_ok) || fwd_kind == trk_kind_q) && page_helpers && once_rules;
 
   always @(posedge clk) begin
     if (rst_n && started) begin
@@ -486,6 +525,97 @@ module pst_mshr_formal (
       assert (once_rules);
 `endif
     end
+  end
+`endif
+
+`ifdef FORMAL_BOUND
+  // Environment bounds, in cycles
+  localparam WALK_TIME = 2;
+  localparam READY_WAIT = 1;
+  localparam FWD_WAIT = 1;
+  localparam FILL_WAIT = 1;
+  localparam SLOT_WAIT = 1;
+`ifndef ANSWER_BOUND
+  `define ANSWER_BOUND 70
+`endif
+  localparam ANSWER_BOUND = `ANSWER_BOUND;
+
+  // Hold the epoch and give every walk result the current epoch, because
+  // the bound counts no invalidation
+  reg [EPOCH_W-1:0] epoch_q;
+
+  always @(posedge clk) epoch_q <= slice_epoch;
+
+  always @(*) begin
+    assume (!bc_valid);
+    assume (wrsp_epoch == slice_epoch);
+    if (started) assume (slice_epoch == epoch_q);
+  end
+
+  // Count each accepted walk's age and each offer's wait
+  reg [3:0] walk_age_q[0:NUM_MSHRS-1];
+  reg [3:0] ready_wait_q;
+  reg [3:0] fwd_wait_q;
+  reg [3:0] fill_wait_q;
+  reg [3:0] busy_run_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (m = 0; m < NUM_MSHRS; m = m + 1) walk_age_q[m] <= 4'd0;
+      ready_wait_q <= 4'd0;
+      fwd_wait_q   <= 4'd0;
+      fill_wait_q  <= 4'd0;
+      busy_run_q   <= 4'd0;
+    end else begin
+      for (m = 0; m < NUM_MSHRS; m = m + 1) begin
+        if (walk_take && walk_id == m) walk_age_q[m] <= 4'd1;
+        else if (walk_pend_q[m] && !(wrsp_valid && wrsp_mshr == m) && walk_age_q[m] != 4'd15)
+          walk_age_q[m] <= walk_age_q[m] + 4'd1;
+      end
+      ready_wait_q <= (wreq_valid && !wreq_ready && ready_wait_q != 4'd15) ? ready_wait_q + 4'd1 : 4'd0;
+      fwd_wait_q <= (fwd_valid && !fwd_grant && fwd_wait_q != 4'd15) ? fwd_wait_q + 4'd1 : 4'd0;
+      fill_wait_q <= (fill_valid && !fill_grant && fill_wait_q != 4'd15) ? fill_wait_q + 4'd1 : 4'd0;
+      busy_run_q <= (s0_busy && busy_run_q != 4'd15) ? busy_run_q + 4'd1 : 4'd0;
+    end
+  end
+
+  // Answer every walk and grant every offer within its bound. S0 is busy
+  // with higher-priority work for at most SLOT_WAIT cycles in a row, and
+  // the parked head takes the first free slot that has a waiter for it.
+  always @(*) begin
+    if (rst_n) begin
+      for (m = 0; m < NUM_MSHRS; m = m + 1) begin
+        if (walk_pend_q[m] && walk_age_q[m] >= WALK_TIME) assume (wrsp_valid && wrsp_mshr == m);
+      end
+      if (wreq_valid && ready_wait_q >= READY_WAIT) assume (wreq_ready);
+      if (fwd_valid && fwd_wait_q >= FWD_WAIT) assume (fwd_grant);
+      if (fill_valid && fill_wait_q >= FILL_WAIT) assume (fill_grant);
+      assume (!(s0_busy && busy_run_q >= SLOT_WAIT));
+      assume (replay_grant == (replay_valid && !s0_busy && free_waiters > lk_inflight));
+    end
+  end
+
+  // Age of the tracked miss from its S3 cycle to its answer
+  reg trk_busy_q;
+  reg [7:0] trk_age_q;
+  wire trk_accept = s3_valid && s3_miss && !s3_replay && is_trk(pipe_fields_q[3]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_busy_q <= 1'b0;
+      trk_age_q  <= 8'd0;
+    end else if (trk_accept) begin
+      trk_busy_q <= 1'b1;
+      trk_age_q  <= 8'd1;
+    end else if (trk_hit || trk_fwd) begin
+      trk_busy_q <= 1'b0;
+    end else if (trk_busy_q && trk_age_q != 8'd255) begin
+      trk_age_q <= trk_age_q + 8'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && started) assert (!trk_busy_q || trk_age_q <= ANSWER_BOUND);
   end
 `endif
 
