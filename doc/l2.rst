@@ -216,12 +216,27 @@ hit at S2 keeps every lookup out of S0 in the next cycle, so the forward wins
 within three cycles.
 
 The specification states the bound on a lookup's answer time in terms of
-these rules (section Answer time). A parked miss leaves the queue within
-``M + F + NUM_REPLAYS * (NUM_SLICES + 12)`` cycles, where ``M`` is the longest
-time an MSHR stays busy and ``F`` the time to forward one result to every
-waiter. ``pst_l2slice_sva`` checks this bound with the walk time that the
-testbench guarantees (``WALK_LIMIT``, 1,000 cycles, itself checked), and
-checks that a new miss never allocates an MSHR kept for the parked misses.
+these rules (section Answer time). An MSHR walks at most ``K`` times, once
+for each access type and privilege among its waiters and never more often
+than it has waiters. Each walk takes at most ``W`` cycles from the walk
+request to the result. The MSHR then holds a fault or an error for at most
+``F`` cycles while it forwards it, and a translation for at most
+``F + 3 * NUM_MSHRS`` cycles while it also writes the fill, and only its last
+result can be a translation. It is therefore busy for at most
+``M = K * (W + F) + 3 * NUM_MSHRS`` cycles, and a miss that merges or
+allocates at S3 is answered within ``M`` cycles. A parked miss leaves the
+queue within ``M + F + NUM_REPLAYS * (NUM_SLICES + 12)`` cycles and is then
+answered within ``M``, so every miss that the MSHRs accept is answered within
+``2 * M + F + NUM_REPLAYS * (NUM_SLICES + 12)`` cycles of its S3 cycle. This
+lies within the slice's term ``T_L2`` of the specification, which counts
+``(G + 1) * M`` with ``G`` at least 1, and whose ``C`` exceeds
+``F + NUM_REPLAYS * (NUM_SLICES + 12)`` in the full and the layout build.
+``pst_l2slice_sva`` checks the park bound and ``pst_l2_mshr_sva`` the answer
+bound, the result time and the walk count, with the walk time that the
+testbench guarantees (``WALK_LIMIT``, 1,000 cycles, itself checked), 16
+cycles for each forward and each replay, and an allowance for every broadcast
+cycle. ``pst_l2slice_sva`` also checks that a new miss never allocates an
+MSHR kept for the parked misses.
 
 The filter check in S1 uses the filter slots as they are in S1. At S2 a
 covered entry counts only for a filter that was active in S1 and still is,

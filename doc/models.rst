@@ -102,10 +102,7 @@ bound of the specification also leaves out. With one MSHR, two park slots and
 walks of at most three cycles, no parked miss waits past 11 cycles, and 10
 cycles is shown to be too few (``slice_park_tight``). Without the reservation
 (``NO_RESERVE=1``) a parked miss waits without limit
-(``flaw_park_no_reserve``). These three configurations are not in the table
-of Results, because ``make model`` was not run in full after they were added.
-Each was run alone with the same rumur and compiler options and gave its
-expected result, ``slice_park`` in 29,512 states.
+(``flaw_park_no_reserve``). Their results are in the table below.
 
 Two arbitrations are checked. The first keeps the stated S0 order, so a probe
 takes S0 in the cycle its descriptor arrives. The architecture does not say what happens
@@ -118,13 +115,18 @@ install, and a lookup takes its hit epoch in S0.
 Results
 -------
 
-The figures below were measured by ``model/run.sh``, the script behind
-``make model``, on four threads of a shared and loaded machine, so the times
-are only a guide. Every configuration gave its expected result, and the whole
-run took about 13 minutes. A flawed configuration stops at its first
-counterexample, so its state count is the part explored until then. The four
-``slice_rtl`` rows were measured again on two threads after the change to the
-fill's S0 slot, and the other rows were not rerun.
+The figures below were measured by ``make model`` with ``MODEL_THREADS=2``
+on the current models, after the park queue and the fill slot were added, on
+a machine whose load average stayed between 20 and 47 on eight cores, so the
+times are only a guide. The whole run took 46 minutes. Twenty configurations
+gave their expected result. ``slice`` and ``slice_rtl`` ran past the limit of
+300 seconds in the progress check, after their state search had ended without
+an error. ``slice`` was run again alone on four threads and passed, and the
+row gives that run. ``slice_rtl`` ran past the limit on four threads as well
+and counts as failed. It passed in 263 seconds on two threads before the
+park and fill-slot changes, on a less loaded machine. A flawed configuration
+stops at its first counterexample, so its figures are the part explored
+until then. rumur prints no rules-fired total for a run that it stops.
 
 .. list-table::
    :header-rows: 1
@@ -134,121 +136,162 @@ fill's S0 slot, and the other rows were not rerun.
      - expected
      - result
      - states
+     - rules fired
      - seconds
    * - ``shootdown``
      - shootdown.m
      - no error
      - no error
      - 1,143,228
-     - 34
+     - 3,569,360
+     - 19
    * - ``shootdown_wide_stale``
      - shootdown.m, WIDE_STALE=1
      - no error
      - no error
      - 1,217,440
-     - 36
+     - 3,800,780
+     - 22
    * - ``shootdown_wrap``
      - shootdown.m, EPOCH_MOD=4 NUM_WALKERS=1 MAX_EDITS=1 MAX_BARE_INVS=2, no progress check
      - no error
      - no error
      - 2,315,734
-     - 32
+     - 8,055,984
+     - 34
    * - ``flaw_walker_epoch``
      - shootdown.m, WALKER_EPOCH_AT_FIRST=1
      - counterexample
      - found
-     - 468,106
-     - 5
+     - 223,836
+     - 577,240
+     - 3
    * - ``flaw_hit_epoch``
      - shootdown.m, HIT_EPOCH_CURRENT=1
      - counterexample
      - found
-     - 41,914
+     - 50,764
+     - 124,294
      - 0
    * - ``flaw_no_gate``
      - shootdown.m, EPOCH_MOD=4 NUM_WALKERS=1 MAX_EDITS=1 MAX_BARE_INVS=2 NO_OLD_FILL_GATE=1, no progress check
      - counterexample
      - found
-     - 371,161
-     - 4
+     - 342,329
+     - 991,868
+     - 8
    * - ``slice``
      - slice_pipe.m
      - no error
-     - no error
+     - no error (four threads)
      - 1,108,890
-     - 98
+     - 9,280,492
+     - 188
    * - ``slice_tables``
      - slice_pipe.m, NUM_SETS=1 NUM_FILTERS=2 NUM_MSHRS=2
      - no error
      - no error
      - 520,635
-     - 47
+     - 4,608,308
+     - 85
    * - ``slice_sweep_bound``
      - slice_pipe.m, NUM_SETS=1 RESERVE_PERIOD=8 SWEEP_BOUND=12, no progress check
      - no error
      - no error
      - 166,509
-     - 4
+     - 832,773
+     - 14
    * - ``slice_sweep_tight``
      - slice_pipe.m, NUM_SETS=1 RESERVE_PERIOD=8 SWEEP_BOUND=11, no progress check
      - counterexample
      - found
-     - 145,754
-     - 3
+     - 160,854
+     - 782,718
+     - 11
    * - ``slice_sweep_in_flight``
      - slice_pipe.m, SWEEP_COUNTS_IN_FLIGHT=1, no progress check
      - no error
      - no error
      - 1,108,890
-     - 45
+     - 9,280,492
+     - 123
    * - ``slice_rtl``
      - slice_pipe.m, ARB_RTL=1
      - no error
-     - no error
-     - 1,688,510
-     - 263
+     - **time-out** in the progress check
+     - about 1,690,000 before the progress check
+     - not printed
+     - 300 (limit)
    * - ``slice_rtl_tables``
      - slice_pipe.m, ARB_RTL=1 NUM_SETS=1 NUM_FILTERS=2 NUM_MSHRS=2
      - no error
      - no error
      - 937,275
-     - 99
+     - 7,234,192
+     - 253
    * - ``slice_rtl_sweep_bound``
      - slice_pipe.m, ARB_RTL=1 RESERVE_PERIOD=8 SWEEP_BOUND=11, no progress check
      - no error
      - no error
      - 2,215,315
-     - 65
+     - 9,482,787
+     - 158
    * - ``slice_rtl_sweep_tight``
      - slice_pipe.m, ARB_RTL=1 RESERVE_PERIOD=8 SWEEP_BOUND=10, no progress check
      - counterexample
      - found
-     - 526,570
-     - 12
+     - 436,262
+     - 1,439,789
+     - 22
+   * - ``slice_park``
+     - slice_pipe.m, PARK_CHECK=1 NUM_SETS=1 NUM_CTX=3 NUM_MSHRS=1 NUM_PARK=2 WALK_MAX=3 PARK_BOUND=11, no progress check
+     - no error
+     - no error
+     - 29,512
+     - 56,362
+     - 1
+   * - ``slice_park_tight``
+     - slice_pipe.m, as slice_park with PARK_BOUND=10
+     - counterexample
+     - found
+     - 17,093
+     - 30,188
+     - 0
+   * - ``flaw_park_no_reserve``
+     - slice_pipe.m, as slice_park with PARK_BOUND=40 NO_RESERVE=1
+     - counterexample
+     - found
+     - 105,006
+     - 200,101
+     - 5
    * - ``flaw_valid_s1``
      - slice_pipe.m, VALID_READ_S1=1, no progress check
      - counterexample
      - found
-     - 69,707
-     - 1
+     - 106,352
+     - 664,286
+     - 10
    * - ``flaw_bulk_no_slot``
      - slice_pipe.m, BULK_NO_SLOT=1, no progress check
      - counterexample
      - found
-     - 106,532
-     - 3
+     - 154,027
+     - 975,710
+     - 13
    * - ``flaw_fill_check_early``
      - slice_pipe.m, FILL_CHECK_AT_ARRIVAL=1, no progress check
      - counterexample
      - found
-     - 65,458
-     - 2
+     - 79,559
+     - 465,978
+     - 4
    * - ``flaw_slot_lost``
      - slice_pipe.m, NUM_SETS=1 RESERVE_PERIOD=8 SWEEP_BOUND=12 RESERVED_SLOT_LOST=1, no progress check
      - counterexample
      - found
-     - 145,150
-     - 4
+     - 173,135
+     - 812,908
+     - 7
 
 Decisions
 ---------

@@ -96,6 +96,17 @@ module pst_l2_mshr_sva (
     end
   end
 
+  // Broadcast count when each MSHR was last free and last walking
+  logic [31:0] bc_mshr_q  [NUM_MSHRS];
+  logic [31:0] bc_result_q[NUM_MSHRS];
+
+  always_ff @(posedge clk) begin
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      if (!pst_l2_mshr.ms_valid_q[m]) bc_mshr_q[m] <= bc_count_q;
+      if (!pst_l2_mshr.ms_valid_q[m] || pst_l2_mshr.ms_walking[m]) bc_result_q[m] <= bc_count_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (s3_new_miss) begin
       key_q[s3_id] <= s3_key;
@@ -204,6 +215,47 @@ module pst_l2_mshr_sva (
   a_fwd_own_page :
   assert property (@(posedge clk) disable iff (!rst_n)
       fwd_grant |-> walk_key_q[fwd_mshr] == key_q[fwd_id] && fwd_rec == walk_rec_q[fwd_mshr]);
+
+  // Hold a result for at most one forward to every waiter and a fill, and
+  // walk at most once for each access type and privilege of the waiters
+  localparam RESULT_LIMIT = NUM_WAITERS * FORWARD_LIMIT + 3 * NUM_MSHRS;
+  localparam WALKS_LIMIT = (NUM_WAITERS < WALKS_PER_MSHR) ? NUM_WAITERS : WALKS_PER_MSHR;
+  logic [31:0] result_age_q[NUM_MSHRS];
+  logic [31:0] walks_q[NUM_MSHRS];
+  logic result_late;
+  logic walks_over;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int m = 0; m < NUM_MSHRS; m++) begin
+        result_age_q[m] <= '0;
+        walks_q[m] <= '0;
+      end
+    end else begin
+      for (int m = 0; m < NUM_MSHRS; m++) begin
+        if (pst_l2_mshr.ms_valid_q[m] && !pst_l2_mshr.ms_walking[m])
+          result_age_q[m] <= result_age_q[m] + 1;
+        else result_age_q[m] <= '0;
+        if (!pst_l2_mshr.ms_valid_q[m]) walks_q[m] <= '0;
+        else if (wreq_valid && wreq_ready && walk_id == m) walks_q[m] <= walks_q[m] + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    result_late = 1'b0;
+    walks_over  = 1'b0;
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      if (result_age_q[m] > RESULT_LIMIT + (bc_count_q - bc_result_q[m]) * 8) result_late = 1'b1;
+      if (walks_q[m] > WALKS_LIMIT + (bc_count_q - bc_mshr_q[m]) * WALKS_PER_MSHR)
+        walks_over = 1'b1;
+    end
+  end
+
+  a_result_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) !result_late);
+  a_walks_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) !walks_over);
 
   // Answer every request within the limit
   a_answer_bound :

@@ -2,14 +2,17 @@
 own
 once
 page
+bound
 cover
 
 [options]
 own: mode prove
 once: mode prove
-once: depth 6
+once: depth 12
 page: mode prove
 page: depth 6
+bound: mode bmc
+bound: depth 20
 cover: mode cover
 cover: depth 20
 
@@ -17,12 +20,14 @@ cover: depth 20
 own: abc pdr
 once: smtbmc yices
 page: smtbmc yices
+bound: smtbmc yices
 cover: smtbmc boolector
 
 [script]
 own: read_slang -I. -DFORMAL_OWN pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
 once: read_slang -I. -DFORMAL_ANSWER pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
 page: read_slang -I. -DFORMAL_ANSWER -DFORMAL_PAGE pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
+bound: read_slang -I. -DFORMAL_BOUND pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
 cover: read_slang -I. -DFORMAL_COVER pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
 prep -top pst_mshr_formal
 async2sync

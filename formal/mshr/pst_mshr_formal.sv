@@ -535,10 +535,8 @@ module pst_mshr_formal (
   localparam FWD_WAIT = 1;
   localparam FILL_WAIT = 1;
   localparam SLOT_WAIT = 1;
-`ifndef ANSWER_BOUND
-  `define ANSWER_BOUND 70
-`endif
-  localparam ANSWER_BOUND = `ANSWER_BOUND;
+  localparam WALK_PHASE = 7;
+  localparam RESULT_PHASE = 7;
 
   // Hold the epoch and give every walk result the current epoch, because
   // the bound counts no invalidation
@@ -595,27 +593,46 @@ module pst_mshr_formal (
     end
   end
 
-  // Age of the tracked miss from its S3 cycle to its answer
-  reg trk_busy_q;
-  reg [7:0] trk_age_q;
-  wire trk_accept = s3_valid && s3_miss && !s3_replay && is_trk(pipe_fields_q[3]);
+  // Count each MSHR's cycles in its walk phase and in its result phase,
+  // and the walks it has sent since it was allocated
+  reg [3:0] walk_phase_q[0:NUM_MSHRS-1];
+  reg [3:0] result_phase_q[0:NUM_MSHRS-1];
+  reg [2:0] walks_q[0:NUM_MSHRS-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trk_busy_q <= 1'b0;
-      trk_age_q  <= 8'd0;
-    end else if (trk_accept) begin
-      trk_busy_q <= 1'b1;
-      trk_age_q  <= 8'd1;
-    end else if (trk_hit || trk_fwd) begin
-      trk_busy_q <= 1'b0;
-    end else if (trk_busy_q && trk_age_q != 8'd255) begin
-      trk_age_q <= trk_age_q + 8'd1;
+      for (m = 0; m < NUM_MSHRS; m = m + 1) begin
+        walk_phase_q[m]   <= 4'd0;
+        result_phase_q[m] <= 4'd0;
+        walks_q[m]        <= 3'd0;
+      end
+    end else begin
+      for (m = 0; m < NUM_MSHRS; m = m + 1) begin
+        walk_phase_q[m] <= (u_dut.ms_walking[m] && walk_phase_q[m] != 4'd15) ?
+            walk_phase_q[m] + 4'd1 : 4'd0;
+        result_phase_q[m] <= (u_dut.ms_valid_q[m] && !u_dut.ms_walking[m] &&
+                              result_phase_q[m] != 4'd15) ? result_phase_q[m] + 4'd1 : 4'd0;
+        if (!u_dut.ms_valid_q[m]) walks_q[m] <= 3'd0;
+        else if (walk_take && walk_id == m && walks_q[m] != 3'd7) walks_q[m] <= walks_q[m] + 3'd1;
+      end
+    end
+  end
+
+  reg phases_ok;
+
+  always @(*) begin
+    phases_ok = 1'b1;
+    for (m = 0; m < NUM_MSHRS; m = m + 1) begin
+      if (walk_phase_q[m] > WALK_PHASE || result_phase_q[m] > RESULT_PHASE ||
+          walks_q[m] > NUM_WAITERS)
+        phases_ok = 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    if (rst_n && started) assert (!trk_busy_q || trk_age_q <= ANSWER_BOUND);
+    if (rst_n && started) begin
+      assert (phases_ok);
+    end
   end
 `endif
 
