@@ -536,7 +536,8 @@ module pst_mshr_formal (
   localparam FILL_WAIT = 1;
   localparam SLOT_WAIT = 1;
   localparam WALK_PHASE = 7;
-  localparam RESULT_PHASE = 7;
+  localparam FAULT_PHASE = 7;
+  localparam RESULT_PHASE = 10;
 
   // Hold the epoch and give every walk result the current epoch, because
   // the bound counts no invalidation
@@ -594,7 +595,8 @@ module pst_mshr_formal (
   end
 
   // Count each MSHR's cycles in its walk phase and in its result phase,
-  // and the walks it has sent since it was allocated
+  // and the walks it has sent since it was allocated. A fault or an error is
+  // only forwarded, and a translation is also written into the array.
   reg [3:0] walk_phase_q[0:NUM_MSHRS-1];
   reg [3:0] result_phase_q[0:NUM_MSHRS-1];
   reg [2:0] walks_q[0:NUM_MSHRS-1];
@@ -625,6 +627,9 @@ module pst_mshr_formal (
     for (m = 0; m < NUM_MSHRS; m = m + 1) begin
       if (walk_phase_q[m] > WALK_PHASE || result_phase_q[m] > RESULT_PHASE ||
           walks_q[m] > NUM_WAITERS)
+        phases_ok = 1'b0;
+      if (result_phase_q[m] > FAULT_PHASE &&
+          u_dut.ms_rec_q[m][RREC_STATUS_LSB+:STATUS_W] != STATUS_OK)
         phases_ok = 1'b0;
     end
   end
