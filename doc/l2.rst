@@ -220,17 +220,21 @@ these rules (section Answer time). An MSHR walks at most ``K`` times, once
 for each access type and privilege among its waiters and never more often
 than it has waiters. Each walk takes at most ``W`` cycles from the walk
 request to the result. The MSHR then holds a fault or an error for at most
-``F`` cycles while it forwards it, and a translation for at most
-``F + 3 * NUM_MSHRS`` cycles while it also writes the fill, and only its last
-result can be a translation. It is therefore busy for at most
-``M = K * (W + F) + 3 * NUM_MSHRS`` cycles, and a miss that merges or
-allocates at S3 is answered within ``M`` cycles. A parked miss leaves the
-queue within ``M + F + NUM_REPLAYS * (NUM_SLICES + 12)`` cycles and is then
-answered within ``M``, so every miss that the MSHRs accept is answered within
-``2 * M + F + NUM_REPLAYS * (NUM_SLICES + 12)`` cycles of its S3 cycle. This
-lies within the slice's term ``T_L2`` of the specification, which counts
-``(G + 1) * M`` with ``G`` at least 1, and whose ``C`` exceeds
-``F + NUM_REPLAYS * (NUM_SLICES + 12)`` in the full and the layout build.
+``F + 3`` cycles while it forwards it, because it takes a cycle to enter the
+result, a cycle to register the first forward and a cycle to request the
+next walk. It holds a translation for at most ``F + 3 * NUM_MSHRS`` cycles
+while it also writes the fill, and only its last result can be a
+translation. It is therefore busy for at most
+``M_s = K * (W + F + 3) + 3 * NUM_MSHRS`` cycles, and a miss that merges or
+allocates at S3 is answered within ``M_s`` cycles. A parked miss leaves the
+queue within ``M_s + F + NUM_REPLAYS * (NUM_SLICES + 12)`` cycles and is then
+answered within ``M_s``, so every miss that the MSHRs accept is answered
+within ``2 * M_s + F + NUM_REPLAYS * (NUM_SLICES + 12)`` cycles of its S3
+cycle. ``M_s`` exceeds the specification's ``M`` by at most ``3 * K``
+cycles, and the answer bound still lies within the slice's term ``T_L2``,
+which counts ``(G + 1) * M`` and a ``C`` that exceeds
+``F + NUM_REPLAYS * (NUM_SLICES + 12) + 6 * K`` in the full and the layout
+build.
 ``pst_l2slice_sva`` checks the park bound and ``pst_l2_mshr_sva`` the answer
 bound, the result time and the walk count, with the walk time that the
 testbench guarantees (``WALK_LIMIT``, 1,000 cycles, itself checked), 16
