@@ -591,16 +591,19 @@ The bound uses these terms.
    * - ``K``
      - Walks that one MSHR can make. A fault or an error answers only the
        waiters of the walk's access type and privilege, and the MSHR walks
-       again for the others. An MSHR takes no new waiter after its first
-       result.
+       again for the others. After its first accepted result an MSHR takes
+       new waiters only in its fill window, and only those that its
+       translation already answers.
      - 6 (three access types, two privileges)
    * - ``F``
      - Cycles to pass one walk result to every waiter, one waiter at a time
        in round-robin order, each waiting for a return slot in the crossbar
      - ``NUM_WAITERS * (NUM_SLICES + 4)``
    * - ``M``
-     - Longest time an MSHR stays busy, fills included
-     - ``K * (W + F) + 3 * NUM_MSHRS``
+     - Longest time an MSHR stays busy, fills included. The fill window
+       takes joins until two cycles after the fill, and the last joined
+       waiter's forward and the release add one cycle more.
+     - ``K * (W + F) + 3 * NUM_MSHRS + 3``
    * - ``A``
      - Misses that can be ahead of the lookup in its slice: one from each
        other TLB granted by the crossbar's round robin, the input queue, the
@@ -1149,6 +1152,16 @@ returns the result of an expired walk within ``T_end = 8 * NUM_WALKERS + 32``
 cycles after the count reached the limit, so no walk takes longer than
 ``WALK_TIMEOUT + T_end`` cycles from its start at the walker to its result.
 
+You can check this at the walker's slice port. A walk request is answered
+within ``WALK_TIMEOUT + T_end`` cycles of the cycle in which the walker
+accepts it. A broadcast descriptor that makes the walk stale (see
+`Coverage`_) in a later cycle lets the current attempt run to its outcome
+before the walk starts again, so the request is then answered within
+``2 * (WALK_TIMEOUT + T_end)`` cycles of the last such descriptor. If
+``WALK_TIMEOUT`` is written while the request waits, the largest value in
+force since its acceptance applies, and a request that waited while it was 0
+has no bound.
+
 A request that has not yet been given an AXI ID is withdrawn and never
 appears on the bus. A request that holds an ID is already queued for the bus
 or presented on it, and because an AXI master must not lower ``ARVALID`` or
@@ -1359,9 +1372,11 @@ that completed before the request was accepted.
        still merges into an MSHR of the same page whose first walk is
        outstanding. Each is answered within the bound of `Answer time`_.
    * - Miss to a page whose MSHR already has its first result
-     - The miss does not merge. It takes its own MSHR and walk, and the page
-       may then be written into two ways of the set, of which the lower one
-       is used.
+     - While the MSHR's translation waits to be written, and for two cycles
+       after, the miss is answered with that translation and makes no walk,
+       if the translation passes the miss's permission check. Otherwise it
+       takes its own walk, whose result is returned but written only when no
+       other walk of the page can still write.
    * - Lookup and invalidation
      - A lookup accepted after the cycle of ``inv_done`` never gets a covered
        translation. One accepted earlier may get either.
