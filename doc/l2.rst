@@ -253,10 +253,10 @@ than it has waiters. Each walk takes at most ``W`` cycles from the walk
 request to the result. The MSHR then holds a fault or an error for at most
 ``F + 3`` cycles while it forwards it, because it takes a cycle to enter the
 result, a cycle to register the first forward and a cycle to request the
-next walk. It holds a translation for at most ``F + 3 * NUM_MSHRS`` cycles
-while it also writes the fill, and only its last result can be a
-translation. It is therefore busy for at most
-``M_s = K * (W + F + 3) + 3 * NUM_MSHRS`` cycles, and a miss that merges or
+next walk. It holds a translation for at most ``F + 3 * NUM_MSHRS + 3``
+cycles while it also writes the fill and takes joins in its fill window, and
+only its last result can be a translation. It is therefore busy for at most
+``M_s = K * (W + F + 3) + 3 * NUM_MSHRS + 3`` cycles, and a miss that merges or
 allocates at S3 is answered within ``M_s`` cycles. A parked miss leaves the
 queue within ``M_s + F + NUM_REPLAYS * (NUM_SLICES + 12)`` cycles and is then
 answered within ``M_s``, so every miss that the MSHRs accept is answered

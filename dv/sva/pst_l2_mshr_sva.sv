@@ -30,7 +30,7 @@ module pst_l2_mshr_sva (
   parameter FORWARD_LIMIT = 16;
   parameter REPLAY_LIMIT = 16;
   localparam WALKS_PER_MSHR = 6;
-  localparam MSHR_LIFE = WALKS_PER_MSHR * (WALK_LIMIT + NUM_WAITERS * FORWARD_LIMIT + 3) + 3 * NUM_MSHRS;
+  localparam MSHR_LIFE = WALKS_PER_MSHR * (WALK_LIMIT + NUM_WAITERS * FORWARD_LIMIT + 3) + 3 * NUM_MSHRS + 3;
   localparam ANSWER_LIMIT = 2 * MSHR_LIFE + NUM_WAITERS * FORWARD_LIMIT + NUM_REPLAYS * REPLAY_LIMIT;
   localparam BC_ALLOWANCE = 2 * WALKS_PER_MSHR * WALK_LIMIT;
 
@@ -218,7 +218,7 @@ module pst_l2_mshr_sva (
 
   // Hold a result for at most one forward to every waiter and a fill, and
   // walk at most once for each access type and privilege of the waiters
-  localparam RESULT_LIMIT = NUM_WAITERS * FORWARD_LIMIT + 3 * NUM_MSHRS;
+  localparam RESULT_LIMIT = NUM_WAITERS * FORWARD_LIMIT + 3 * NUM_MSHRS + 3;
   localparam WALKS_LIMIT = (NUM_WAITERS < WALKS_PER_MSHR) ? NUM_WAITERS : WALKS_PER_MSHR;
   logic [31:0] result_age_q[NUM_MSHRS];
   logic [31:0] walks_q[NUM_MSHRS];

@@ -537,7 +537,7 @@ module pst_mshr_formal (
   localparam SLOT_WAIT = 1;
   localparam WALK_PHASE = 7;
   localparam FAULT_PHASE = 7;
-  localparam RESULT_PHASE = 10;
+  localparam RESULT_PHASE = 13;
 
   // Hold the epoch and give every walk result the current epoch, because
   // the bound counts no invalidation
