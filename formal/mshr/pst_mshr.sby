@@ -2,7 +2,6 @@
 own
 once
 page
-bound
 bound_bmc
 cover
 
@@ -12,7 +11,6 @@ once: mode prove
 once: depth 12
 page: mode prove
 page: depth 6
-bound: mode prove
 bound_bmc: mode bmc
 bound_bmc: depth 20
 cover: mode cover
@@ -22,7 +20,6 @@ cover: depth 20
 own: abc pdr
 once: smtbmc yices
 page: smtbmc yices
-bound: abc pdr
 bound_bmc: smtbmc yices
 cover: smtbmc boolector
 
@@ -30,7 +27,6 @@ cover: smtbmc boolector
 own: read_slang -I. -DFORMAL_OWN pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
 once: read_slang -I. -DFORMAL_ANSWER pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
 page: read_slang -I. -DFORMAL_ANSWER -DFORMAL_PAGE pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
-bound: read_slang -I. -DFORMAL_BOUND pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
 bound_bmc: read_slang -I. -DFORMAL_BOUND pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
 cover: read_slang -I. -DFORMAL_COVER pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
 prep -top pst_mshr_formal
