@@ -2,27 +2,32 @@
 own
 once
 page
+bound_bmc
 cover
 
 [options]
 own: mode prove
-once: mode bmc
-once: depth 30
-page: mode bmc
-page: depth 24
+once: mode prove
+once: depth 12
+page: mode prove
+page: depth 6
+bound_bmc: mode bmc
+bound_bmc: depth 20
 cover: mode cover
 cover: depth 20
 
 [engines]
 own: abc pdr
-once: abc bmc3
-page: abc bmc3
+once: smtbmc yices
+page: smtbmc yices
+bound_bmc: smtbmc yices
 cover: smtbmc boolector
 
 [script]
 own: read_slang -I. -DFORMAL_OWN pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
 once: read_slang -I. -DFORMAL_ANSWER pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
 page: read_slang -I. -DFORMAL_ANSWER -DFORMAL_PAGE pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
+bound_bmc: read_slang -I. -DFORMAL_BOUND pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
 cover: read_slang -I. -DFORMAL_COVER pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
 prep -top pst_mshr_formal
 async2sync
