@@ -600,10 +600,12 @@ The bound uses these terms.
        in round-robin order, each waiting for a return slot in the crossbar
      - ``NUM_WAITERS * (NUM_SLICES + 4)``
    * - ``M``
-     - Longest time an MSHR stays busy, fills included. The fill window
-       takes joins until two cycles after the fill, and the last joined
-       waiter's forward and the release add one cycle more.
-     - ``K * (W + F) + 3 * NUM_MSHRS + 3``
+     - Longest time an MSHR stays busy, fills included. Each walk result
+       takes three cycles outside ``W`` and ``F`` (entering the result state,
+       registering the first forward and requesting the next walk). The fill
+       window takes joins until two cycles after the fill, and the last
+       joined waiter's forward and the release add one cycle more.
+     - ``K * (W + F + 3) + 3 * NUM_MSHRS + 3``
    * - ``A``
      - Misses that can be ahead of the lookup in its slice: one from each
        other TLB granted by the crossbar's round robin, the input queue, the

@@ -261,11 +261,10 @@ allocates at S3 is answered within ``M_s`` cycles. A parked miss leaves the
 queue within ``M_s + F + NUM_REPLAYS * (NUM_SLICES + 12)`` cycles and is then
 answered within ``M_s``, so every miss that the MSHRs accept is answered
 within ``2 * M_s + F + NUM_REPLAYS * (NUM_SLICES + 12)`` cycles of its S3
-cycle. ``M_s`` exceeds the specification's ``M`` by at most ``3 * K``
-cycles, and the answer bound still lies within the slice's term ``T_L2``,
-which counts ``(G + 1) * M`` and a ``C`` that exceeds
-``F + NUM_REPLAYS * (NUM_SLICES + 12) + 6 * K`` in the full and the layout
-build.
+cycle. ``M_s`` is the specification's ``M``, and the answer bound lies
+within the slice's term ``T_L2``, which counts ``(G + 1) * M`` and a ``C``
+that exceeds ``F + NUM_REPLAYS * (NUM_SLICES + 12)`` in the full and the
+layout build.
 ``pst_l2slice_sva`` checks the park bound and ``pst_l2_mshr_sva`` the answer
 bound, the result time and the walk count, with the walk time that the
 testbench guarantees (``WALK_LIMIT``, 1,000 cycles, itself checked), 16

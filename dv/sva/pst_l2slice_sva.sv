@@ -54,7 +54,7 @@ module pst_l2slice_sva (
   parameter FORWARD_LIMIT = 16;
   parameter REPLAY_LIMIT = 16;
   localparam WALKS_PER_MSHR = 6;
-  localparam MSHR_LIFE = WALKS_PER_MSHR * (WALK_LIMIT + NUM_WAITERS * FORWARD_LIMIT) + 3 * NUM_MSHRS + 3;
+  localparam MSHR_LIFE = WALKS_PER_MSHR * (WALK_LIMIT + NUM_WAITERS * FORWARD_LIMIT + 3) + 3 * NUM_MSHRS + 3;
   localparam PARK_LIMIT = MSHR_LIFE + NUM_WAITERS * FORWARD_LIMIT + NUM_REPLAYS * REPLAY_LIMIT;
   localparam RP_W = (NUM_REPLAYS > 1) ? $clog2(NUM_REPLAYS) : 1;
   localparam RP_CNT_W = $clog2(NUM_REPLAYS + 1);

@@ -42,7 +42,7 @@ function automatic longint bound_t_l2(longint timeout, int invs);
   rounds = (NUM_SLICES * BOUND_MSHRS + NUM_WALKERS - 1) / NUM_WALKERS + 1;
   w = rounds * (1 + invs) * t_walk + 2 * NUM_SLICES * BOUND_MSHRS;
   f = BOUND_WAITERS * (NUM_SLICES + 4);
-  m = BOUND_WALKS_PER_MSHR * (w + f) + 3 * BOUND_MSHRS + 3;
+  m = BOUND_WALKS_PER_MSHR * (w + f + 3) + 3 * BOUND_MSHRS + 3;
   a = 2 * NUM_CORES - 1 + BOUND_INQ + 3 + BOUND_REPLAYS;
   g = (a + 1 + BOUND_MSHRS - 1) / BOUND_MSHRS;
   c = (a + 1) * (NUM_SLICES + 12) + 12;
