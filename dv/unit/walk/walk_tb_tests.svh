@@ -1452,8 +1452,10 @@ task automatic t_stale_timeout();
   for (int n = 0; n < Rounds; n++) begin
     bit [INVD_W-1:0] q[$];
     va = map_host(0, HL_RWXU);
-    hold_addr = hleaf_addr(hctx.s1root, va);
-    hold_cycles = 3000;
+    begin
+      bit [47:0] leaf = hleaf_addr(hctx.s1root, va);
+      store.stall[leaf[47:3]] = 3000;
+    end
     stale0 = stale_seen;
     cancels = cancel_count;
     issue(hctx, va, 1, 0, -1, CAUSE_TIMEOUT);
@@ -1470,8 +1472,7 @@ task automatic t_stale_timeout();
     if (stale_seen == stale0) fail("the walk was not marked stale");
     if (cancel_count != cancels + 1) fail("no cancel for the timed-out read");
     repeat (3200) @(posedge clk);
-    hold_addr = 48'hffff_ffff_fff8;
-    hold_cycles = 0;
+    store.stall.delete();
   end
   csr_walk_timeout = 20'd65536;
 endtask
@@ -1486,8 +1487,8 @@ task automatic t_batch_epoch();
   int batches = 0;
 
   $display("batch_epoch: %0d host walks under three-descriptor batches", Walks);
-  lat_min = 2;
-  lat_max = 12;
+  u_mem.min_latency = 2;
+  u_mem.max_latency = 12;
   for (int k = 0; k < 32; k++) pages.push_back(map_host(0, HL_RWXU));
   fork
     begin
@@ -1509,8 +1510,8 @@ task automatic t_batch_epoch();
       end
     end
   join
-  lat_min = 60;
-  lat_max = 60;
+  u_mem.min_latency = 60;
+  u_mem.max_latency = 60;
   $display("batch_epoch: %0d batches", batches);
   if (batches < Walks / 20) fail($sformatf("only %0d batches", batches));
 endtask
