@@ -389,3 +389,80 @@ Only rows 32 and 33 could be shown.
      - ``top_slow_read`` (a fetch and a load behind guest leaf reads held
        for 9,000 cycles with ``WALK_TIMEOUT`` at 0), which fails with the
        fixed limit
+
+Findings from a read of the RTL, testbench and documents
+--------------------------------------------------------
+
+These findings came from a read of the RTL, the testbench and the documents
+before release, and from the first synthesis of the two-core build as one
+design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 34
+     - ``pst_walk_ctl`` holds logic that no input sequence reaches: a
+       context waiting ungranted in S2LK (at most one context is ever in
+       S2LK, and it leaves in the next cycle), a STEPPING context that the
+       engine register does not name, a stale context in the fill phase (it
+       enters only when unmarked and leaves on a match), two S1WC-fill
+       requesters (contexts enter the fill phase one per cycle and send that
+       fill in their first cycle there) and a walk-cache answer whose owner
+       is not waiting.
+     - low
+     - Removed: the S2LK and S1WC-fill arbiters, the engine register's valid
+       bit, the stale terms of the fill phase and the phase checks on the
+       walk-cache answers.
+     - The 32 walker unit tests and ``top2_*``; walker unit-test coverage of
+       ``rtl/pst_walk_ctl.v`` of 248 of 248 lines, 107 of 107 branches and
+       339 of 350 expression points. These invariants were also proved by
+       k-induction at two walkers on the old and the new control, in a run
+       that is not part of the repository.
+   * - 35
+     - A second miss for a page reaches slice S3 after its MSHR's walk
+       result and up to two cycles after the fill is written (it read the set
+       before the write). It takes a second MSHR and walk, and both results
+       are written into two 4 KiB ways of the set. The same happens after a
+       fault result whose MSHR walks again for other waiters, and after a
+       lookup whose hit a filter hid.
+     - medium
+     - A miss joins an MSHR in its fill window when the held translation
+       passes its permission check. The window lasts until two cycles after
+       the fill. Another MSHR of the page writes nothing while one may still
+       write, a result dropped by the epoch check keeps its MSHR open, the
+       park head also replays into a window, and S2 clears a tag hit that a
+       filter hid. ``M`` in Answer time gains three cycles.
+     - ``l2slice_window`` (the second miss in every cycle of the window,
+       with and without a held fill), ``top2_l2_fill_window`` (a second
+       core's miss swept from -24 to +48 cycles around the first walk's leaf
+       read, one leaf read expected at every offset), and
+       ``pst_l2_dupway_sva`` in the slice and top-level testbenches. Both
+       tests and the checker fail on the RTL before the fix.
+   * - 36
+     - The two-core build synthesized as one design (``make synth``) fails
+       setup by 41.2 ps on the S1WC lookup stage of ``pst_pwc``, which
+       selects an entry, reads it through a 64-way multiplexer, checks its
+       parity and clears it in one cycle (342 endpoints, TNS -10,786.9 ps).
+     - high
+     - Not fixed. The fix registers the selected entry and its valid, parity
+       and filled bits at the end of S1 and moves the parity check, the clear
+       and the answer to S2, which adds a cycle to the walk-cache lookup and
+       needs its own review. It is listed as a known issue.
+     - ``make synth``
+   * - 37
+     - An MSHR whose waiters hold six access-type and privilege kinds makes
+       five faulting walks and then a translation. Each result costs three
+       cycles outside ``W`` and ``F`` (entering the result state, registering
+       the first forward, requesting the next walk), so the MSHR can stay
+       busy up to ``3 * K`` cycles longer than the ``M`` of Answer time.
+     - low
+     - ``M`` is now ``K * (W + F + 3) + 3 * NUM_MSHRS + 3``, and the
+       answer-time monitor and the slice checker use it.
+     - ``formal/mshr`` task ``bound_bmc`` (fault held at most ``F + 3``
+       cycles, to a depth of 20), ``pst_l2_mshr_sva`` in the slice tests
