@@ -169,8 +169,8 @@ A feature whose row names no cover point is checked by its tests alone.
      - ``c_size_4k``
    * - Merging misses, each waiter checked against the fill
      - ``top_merge_ld_st``, ``top_merge_user_sup``, ``top_merge_cores``,
-       ``top2_merge_cores``, ``l2slice_merge``, ``l1tlb_*_random``,
-       ``top_random``
+       ``top2_merge_cores``, ``l2slice_merge``, ``l2slice_window``,
+       ``top2_l2_fill_window``, ``l1tlb_*_random``, ``top_random``
      - ``c_miss_merge`` (hit by ``top_random`` and others, not by the
        ``top_merge_*`` tests, see below)
    * - A miss arriving around the end of another core's walk of its page
@@ -731,10 +731,18 @@ Formal proofs
        walker, slice, crossbar and L1 agents
      - ``formal/nostale``, ``pst_nostale_sva`` in every top-level test
      - unbounded (abc pdr)
-   * - Every walk request gets at most one result per cycle and only while it
-       waits, on ``pst_walk`` with two walk contexts and one slice
-     - ``formal/walk``, ``pst_walk_once_sva`` in the walker tests
-     - 23 cycles (bounded)
+   * - No walk result comes without a waiting request, and every accepted
+       request gets at most one result, on ``pst_walk`` with two walk
+       contexts and one or two slices
+     - ``formal/walk`` (tasks ``owned_one``, ``once_one``, ``owned_two``,
+       ``once_two``), ``pst_walk_once_sva`` in the walker and top-level tests
+     - unbounded (abc pdr)
+   * - Every accepted walk request is answered within ``WALK_TIMEOUT +
+       T_end`` cycles (twice that after a descriptor that stales the walk),
+       at a walk limit of 4
+     - ``formal/walk`` (tasks ``bound_one``, ``bound_two``),
+       ``pst_walk_once_sva``
+     - 60 cycles (bounded)
    * - Every request the crossbar takes reaches the slice its hash selects
        once, in the next cycle, with its whole payload, and at most one per
        slice per cycle, on ``pst_xbar`` with two cores and two slices
@@ -764,18 +772,24 @@ Formal proofs
    * - Every request is answered once and held in exactly one place until
        then, and a parked request is kept whole
      - ``formal/mshr`` (task once), ``pst_l2_mshr_sva``
-     - 30 cycles (bounded)
+     - unbounded (k-induction, depth 12)
    * - A waiter gets only its own page's result, and a fault reaches only the
        waiters of the walk's access type and privilege
      - ``formal/mshr`` (task page)
-     - 24 cycles (bounded)
+     - unbounded (k-induction, depth 6)
+   * - An MSHR walks within 7 cycles, holds a fault within 7 and a
+       translation within 13, and walks at most once per waiter, with a
+       walker that answers within 2 cycles and handshakes within 2
+     - ``formal/mshr`` (task bound_bmc), ``pst_l2_mshr_sva``
+     - 20 cycles (bounded)
 
 The crossbar and MSHR proofs vary only a few bits of each key, ID and record
 (for example VPN bit 0 for the crossbar's slice choice, and one bit each of
 the VMID, the VPN, the source and the ID for the MSHRs), because the units move
-the other bits without deciding on them. The MSHR answer properties are
-bounded because neither abc pdr nor k-induction closed within five minutes,
-and the progress of an MSHR within the Answer time bound is not proved. The
+the other bits without deciding on them. The MSHR phase limits and the
+walker's answer bound are bounded because abc pdr did not close on them
+within the time of a CI proof, so the answer bounds of both units are
+composed from bounded checks and checked in simulation by their checkers. The
 8-cycle return bound and the 13-cycle request bound are derived from the
 slice guide's rules, because the specification gives only the round-robin
 order.
