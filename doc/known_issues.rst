@@ -220,11 +220,17 @@ Verification
   cycles of margin each way), and ``top2_spec_ras_sdn`` bounds the error
   counters only from above in its invalidation rounds, because the
   specification lets the event be raised or not.
-- The crossbar proofs vary only a few bits of each key, ID and record, the
-  MSHR answer properties are bounded at 30 and 24 cycles, and MSHR progress
-  within the Answer time bound is not proved. A failing MSHR property ends
-  as ERROR without a trace in ``make formal``, and the crossbar return proof
-  took 832 s on a loaded machine against the 1,200 s limit per proof file.
+- The crossbar and MSHR proofs vary only a few bits of each key, ID and
+  record, and the crossbar return proof took 832 s on a loaded machine
+  against the 1,200 s limit per proof file.
+- The MSHR phase limits (``formal/mshr`` task ``bound_bmc``) are checked to 20
+  cycles only, with a walker that answers within 2 cycles and handshakes
+  within 2. An unbounded ``abc pdr`` proof of them closed on the RTL before
+  the fill window (268 s) but not in 14 minutes after it, and an end-to-end
+  answer proof reached frame 72 in 20 minutes without closing. The MSHR
+  answer bound is composed from the phase limits and checked in simulation
+  by ``pst_l2_mshr_sva``, whose new limits were not shown to fire. A failing
+  MSHR ``own`` property still ends as ERROR without a trace.
 - The expression points of ``rtl/pst_walk_ctl.v`` that no test reaches need a
   walk of over 1,048,575 cycles (2 points), a read and an update answer for
   one context in one cycle (8 points), or eight walkers for a case that the
@@ -273,8 +279,13 @@ Verification
   walks under that stress are covered by ``top_bound_stress_b`` only.
 - The Murphi models are small (one context, two pages, one or two filters
   and MSHRs, no faults or updates; the park model has one MSHR, two park
-  slots and no invalidations), and ``make model`` was not run in full after
-  the park and fill-slot changes. ``doc/models.rst`` lists what they leave out.
+  slots and no invalidations). ``doc/models.rst`` lists what they leave out.
+- The ``slice_rtl`` configuration of ``make model`` runs past its 300 s limit
+  in the progress check on this machine (about 1.69 million states, its
+  state search ends without an error), so it counts as failed. The other 21
+  configurations give their expected result. ``make model`` stays outside CI,
+  because the whole set took 46 minutes on two threads of a loaded machine.
+- The Murphi models do not model the fill window.
 - ``axi_port_stall`` reaches a read taken in its cancel cycle only on some
   seeds (4 of seeds 4 to 9), and the memory-port unit testbench's coverage of
   retry exhaustion and write errors also depends on the seed.
