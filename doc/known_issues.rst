@@ -285,7 +285,7 @@ Verification
   state search ends without an error), so it counts as failed. The other 21
   configurations give their expected result. ``make model`` stays outside CI,
   because the whole set took 46 minutes on two threads of a loaded machine.
-- The Murphi models do not model the fill window.
+- The Murphi models were not updated for the fill-window join.
 - ``axi_port_stall`` reaches a read taken in its cancel cycle only on some
   seeds (4 of seeds 4 to 9), and the memory-port unit testbench's coverage of
   retry exhaustion and write errors also depends on the seed.
