@@ -166,13 +166,19 @@ module pst_l2_mshr (
   // Fill window, from an accepted whole translation until two cycles after
   // its write, and entries that may still write the array
   reg [NUM_MSHRS-1:0] ms_window;
+  reg [NUM_MSHRS-1:0] ms_join_ok;
   reg [NUM_MSHRS-1:0] ms_writer;
 
+  // A miss joins a window only while the held record carries the current
+  // epoch and no broadcast is in this cycle. The L1 would drop an older
+  // record and send the miss again, which could join the same record again.
   always @* begin : b_window
     integer m;
 
     for (m = 0; m < NUM_MSHRS; m = m + 1) begin
       ms_window[m] = ms_fill_q[m] || (ms_settle_q[m] != 2'd0);
+      ms_join_ok[m] = ms_window[m] && !bc_valid &&
+          ms_rec_q[m][RREC_EPOCH_LSB+:EPOCH_W] == slice_epoch;
       ms_writer[m] = ms_valid_q[m] && !ms_nofill_q[m] &&
           !(ms_state_q[m] == MST_RESP && !ms_window[m] &&
             ms_rec_q[m][RREC_STATUS_LSB+:STATUS_W] == STATUS_OK);
@@ -204,7 +210,7 @@ module pst_l2_mshr (
     ms_key_any_writer = 1'b0;
     for (m = NUM_MSHRS - 1; m >= 0; m = m - 1) begin
       key_eq = ms_valid_q[m] && ms_ctx_q[m] == s3_ctx && ms_vpn_q[m] == s3_vpn;
-      if (key_eq && (ms_open_q[m] || (ms_window[m] && rec_allows(
+      if (key_eq && (ms_open_q[m] || (ms_join_ok[m] && rec_allows(
               ms_rec_q[m], s3_acc, s3_user
           )))) begin
         ms_match_any = 1'b1;
@@ -599,7 +605,7 @@ module pst_l2_mshr (
     for (m = 0; m < NUM_MSHRS; m = m + 1) begin
       if (ms_valid_q[m] && ms_ctx_q[m] == rp_head_ctx && ms_vpn_q[m] == rp_head_vpn &&
           (ms_open_q[m] ||
-           (ms_window[m] && rec_allows(
+           (ms_join_ok[m] && rec_allows(
               ms_rec_q[m], rp_head_acc, rp_head_user
           )))) begin
         rp_head_match = 1'b1;
