@@ -326,6 +326,18 @@ module tb_l2slice;
   int win_fill;
   int win_s3;
 
+  // Stale-window probes: joins to an old record and stale answers per request
+  int stale_joins = 0;
+  int stale_window_s3 = 0;
+  int dir_drops[NUM_TLBS][NUM_MQ];
+
+  // Fill-clear probes: cycle and way of the fill and the store's S2 cycle
+  bit fc_on = 0;
+  bit [35:0] fc_vpn;
+  int fc_fill;
+  int fc_fill_way;
+  int fc_s2;
+
   // Directed-test probes
   int dir_serial[NUM_TLBS][NUM_MQ];
   bit [1:0] dir_status[NUM_TLBS][NUM_MQ];
@@ -519,13 +531,41 @@ module tb_l2slice;
         end
       end
 
+      // Refuse any window join to a record older than the slice epoch
+      if (dut.u_mshr.s3_merge && !dut.u_mshr.ms_open_q[dut.u_mshr.ms_match_idx] &&
+          (dut.u_mshr.ms_rec_q[dut.u_mshr.ms_match_idx][RREC_EPOCH_LSB+:EPOCH_W] !=
+           dut.u_mshr.slice_epoch || dut.u_mshr.bc_valid)) begin
+        stale_joins++;
+        fail($sformatf("miss joined MSHR %0d, whose record is older than the slice epoch",
+                       dut.u_mshr.ms_match_idx));
+      end
+
+      // Fill-clear probes
+      if (fc_on) begin
+        if (dut.l2_fill_s0 && dut.ms_fill_vpn == fc_vpn && fc_fill < 0) begin
+          fc_fill = cycle;
+          fc_fill_way = int'(dut.l2_fill_way);
+        end
+        if (dut.l2_lookup_s2 && dut.l2_req_s2[SREQ_SRC_LSB+:TLB_ID_W] == TLB_ID_W'(3) && fc_s2 < 0)
+          fc_s2 = cycle;
+      end
+
       // Fill-window probes
       if (win_on) begin
-        if (dut.u_mshr.rsp_take && win_result < 0) win_result = cycle;
+        if (dut.u_mshr.rsp_take && dut.u_mshr.ms_vpn_q[dut.u_mshr.wrsp_mshr[2:0]] == win_vpn &&
+            win_result < 0)
+          win_result = cycle;
         if (dut.l2_fill_s0 && dut.ms_fill_vpn == win_vpn && win_fill < 0) win_fill = cycle;
         if (dut.l2_lk_s3 && dut.l2_req_s3[SREQ_SRC_LSB+:TLB_ID_W] == TLB_ID_W'(3) &&
             dut.l2_req_s3[MREQ_MQID_LSB+:MQ_ID_W] == MQ_ID_W'(3) && win_s3 < 0)
           win_s3 = cycle;
+        if (dut.l2_lk_s3 && dut.l2_req_s3[SREQ_SRC_LSB+:TLB_ID_W] == TLB_ID_W'(3)) begin
+          for (int m = 0; m < 8; m++)
+          if (dut.u_mshr.ms_valid_q[m] && dut.u_mshr.ms_vpn_q[m] == win_vpn &&
+              dut.u_mshr.ms_window[m] &&
+              dut.u_mshr.ms_rec_q[m][RREC_EPOCH_LSB+:EPOCH_W] != dut.u_mshr.slice_epoch)
+            stale_window_s3++;
+        end
       end
 
       // Sweep measurement
@@ -565,6 +605,7 @@ module tb_l2slice;
           req_user[t][q] = d.user;
           req_start[t][q] = cycle;
           dir_done[t][q] = 0;
+          dir_drops[t][q] = 0;
           sent = 1;
         end else if (traffic_on && ($urandom % 100) < p_req) begin
           t = $urandom % NUM_TLBS;
@@ -697,6 +738,7 @@ module tb_l2slice;
 
     if (!accept) begin
       n_drops++;
+      dir_drops[t][q]++;
       req_resend[t][q] = 1;
       return;
     end
@@ -1648,6 +1690,228 @@ module tb_l2slice;
     p_ready = 70;
   endtask
 
+  // Build a bound of the specification from the walk time of this run
+  function automatic int window_bound();
+    int ahead = SLICE_INQ_DEPTH + 3 + 4;
+    int generations = (ahead + 1 + 7) / 8;
+    int mshr_life = 6 * (max_walk + 16 * (1 + 4)) + 3 * 8 + 3;
+    return (generations + 1) * mshr_life + (ahead + 1) * (1 + 12) + 12;
+  endfunction
+
+  // A broadcast that covers a page lands between the walk result and a fill
+  // held back by four fills ahead of it. A second miss is offered in every
+  // cycle around the window. No miss may join the old record, each request
+  // may be answered with it at most once, and the page must never sit in
+  // two ways.
+  task automatic test_window_inv();
+    int ahead_ctx = 0;
+    bit [35:0] resident = '0;
+    p_error = 0;
+    p_ready = 100;
+    walk_lat_min = 1;
+    walk_lat_max = 1;
+    for (int bc_delay = 1; bc_delay <= 3; bc_delay++) begin
+      for (int offset = -8; offset <= 12; offset++) begin
+        bit [35:0] v = window_page(0);
+        bit [35:0] other[4];
+        bit [INVD_W-1:0] d = '0;
+        int walks;
+        int release_at;
+        int result_at;
+        int send_at;
+        int bc_at;
+        if (v == 0) begin
+          fail("no fresh 4 KiB page found");
+          return;
+        end
+
+        // Queue four walks of other pages, then the walk of the page
+        for (int i = 0; i < 4; i++) begin
+          other[i] = '0;
+          for (int k = 0; k < 100000 && other[i] == 0; k++) begin
+            bit [35:0] u = {$urandom, $urandom} & 36'hfffffffff;
+            map_t m = map_of(ahead_ctx, u);
+            if (m.present && m.size == SIZE_4K && m.gsize == SIZE_4K &&
+                perm_ok(m.perm, 1, ACC_LOAD, 0, 0))
+              other[i] = u;
+          end
+        end
+        win_vpn = v;
+        win_result = -1;
+        win_fill = -1;
+        win_s3 = -1;
+        win_on = 1;
+        walks = n_walks;
+        walk_release = cycle + 1000;
+        for (int i = 0; i < 4; i++) push_req(5 + 2 * i, 0, ahead_ctx, other[i], ACC_LOAD, 0);
+        push_req(1, 2, 2, v, ACC_LOAD, 0);
+        while (n_walks - walks < 5) @(posedge clk);
+        repeat (4) @(posedge clk);
+
+        // Release the walks, answered one a cycle, the page's last
+        release_at = cycle + 4;
+        walk_release = release_at;
+        result_at = release_at + 4;
+        bc_at = result_at + bc_delay;
+        send_at = result_at + offset;
+        d[INVD_TYPE_LSB+:INV_TYPE_W] = INV_GUEST_VA;
+        d[INVD_PAGE_LSB+:PN_W] = v;
+        d[INVD_TAGID_LSB+:TAGID_W] = ctx_tagid[2];
+        d[INVD_VMID_LSB+:VMID_W] = ctx_vmid[2];
+        while (cycle <= send_at || cycle <= bc_at) begin
+          if (cycle == bc_at) begin
+            bc_list.delete();
+            bc_list.push_back(d);
+            start_batch();
+          end
+          if (cycle == send_at) push_req(3, 3, 2, v, ACC_LOAD, 0);
+          @(posedge clk);
+        end
+        drain(3000);
+        win_on = 0;
+        walk_release = 0;
+
+        $display(
+            "[%0d] window_inv broadcast +%0d offset %0d: second miss in S3 %0d cycles after the result, fill at %0d, %0d walks, stale answers %0d and %0d",
+            cycle, bc_delay, offset, win_s3 - win_result, win_fill - win_result, n_walks - walks,
+            dir_drops[1][2], dir_drops[3][3]);
+
+        // Both answered, with one stale answer at most. The broadcast edits
+        // the tables, so a fault is a valid answer.
+        if (!dir_done[1][2]) fail("first miss not answered");
+        if (!dir_done[3][3]) fail("second miss not answered");
+        if (dir_drops[1][2] > 1)
+          fail($sformatf("first miss answered %0d times with the old record", dir_drops[1][2]));
+        if (dir_drops[3][3] > 1)
+          fail($sformatf("second miss answered %0d times with the old record", dir_drops[3][3]));
+        if (copies_of(2, v) > 1) fail($sformatf("page %h held in %0d ways", v, copies_of(2, v)));
+        if (copies_of(ahead_ctx, other[3]) == 1) resident = other[3];
+      end
+    end
+
+    // Look up a resident page with nothing else in flight
+    if (resident == 0) fail("no page of the fills ahead stayed resident");
+    else begin
+      push_req(5, 0, ahead_ctx, resident, ACC_LOAD, 0);
+      drain(3000);
+      if (dir_serial[5][0] != 0) fail("resident page missed");
+    end
+
+    // The second miss must have met the open window after the broadcast
+    $display("PERF l2slice_window_inv_old_window_lookups %0d", stale_window_s3);
+    if (stale_window_s3 == 0) fail("no second miss reached S3 in a window holding an old record");
+    $display("PERF l2slice_window_inv_max_answer_cycles %0d (bound %0d)", max_answer,
+             window_bound());
+    if (max_answer > window_bound()) fail("a miss was answered past the bound");
+    walk_lat_min = 4;
+    walk_lat_max = 40;
+    p_ready = 70;
+  endtask
+
+  // Victim way of a full set, as the tree points
+  function automatic int lru_way(int set);
+    bit [6:0] t = dut.l2_plru_q[set];
+    if (t[0]) return t[5] ? 5 : 4;
+    if (t[1]) return t[4] ? 3 : 2;
+    return t[3] ? 1 : 0;
+  endfunction
+
+  // A store to a read-only page of a full set fails its permission check in
+  // S2 and clears its way, while a fill of another page picks that way as
+  // its victim. The store is offered in every cycle around the fill, and the
+  // fill must survive.
+  task automatic test_fill_clear();
+    int c = 0;
+    int hazard[2] = '{0, 0};
+    p_error = 0;
+    p_ready = 100;
+    walk_lat_min = 1;
+    walk_lat_max = 1;
+    for (int offset = -8; offset <= 8; offset++) begin
+      int set = 20 + offset + 8;
+      bit [35:0] page[$];
+      bit [35:0] fresh = '0;
+      bit [35:0] victim;
+      int victim_way;
+      int release_at;
+      int send_at;
+
+      // Pick six read-only pages of the set and one more to fill
+      for (int k = 1; k < 20000 && (page.size() < 6 || fresh == 0); k++) begin
+        bit [35:0] v = (36'(k) << 7) | 36'(set);
+        map_t m = map_of(c, v);
+        if (!m.present || m.size != SIZE_4K || m.gsize != SIZE_4K) continue;
+        if (!perm_ok(m.perm, m.dirty, ACC_LOAD, 0, 1)) continue;
+        if (page.size() < 6 && !m.perm[PERM_W_BIT]) page.push_back(v);
+        else if (fresh == 0) fresh = v;
+      end
+      if (page.size() < 6 || fresh == 0) begin
+        fail($sformatf("too few pages in set %0d", set));
+        return;
+      end
+
+      // Fill the six 4 KiB ways and find the next victim
+      for (int i = 0; i < 6; i++) begin
+        push_req(1, 0, c, page[i], ACC_LOAD, 0);
+        drain(3000);
+      end
+      victim_way = lru_way(set);
+      victim = '0;
+      for (int i = 0; i < 6; i++) if (way_of(c, page[i]) == victim_way) victim = page[i];
+      if (victim == 0) begin
+        fail($sformatf("set %0d not full after six fills", set));
+        continue;
+      end
+
+      // Hold the fresh page's walk, then release it and send the store
+      fc_vpn = fresh;
+      fc_fill = -1;
+      fc_fill_way = -1;
+      fc_s2 = -1;
+      fc_on = 1;
+      walk_release = cycle + 1000;
+      push_req(1, 0, c, fresh, ACC_LOAD, 0);
+      begin
+        int walks = n_walks;
+        while (n_walks == walks) @(posedge clk);
+      end
+      repeat (4) @(posedge clk);
+      release_at = cycle + 8;
+      walk_release = release_at;
+      send_at = release_at + offset;
+      while (cycle <= send_at) begin
+        if (cycle == send_at) push_req(3, 1, c, victim, ACC_STORE, 0);
+        @(posedge clk);
+      end
+      drain(3000);
+      fc_on = 0;
+      walk_release = 0;
+      repeat (4) @(posedge clk);
+
+      $display(
+          "[%0d] fill_clear offset %0d set %0d: fill into way %0d (victim way %0d), store in S2 %0d cycles after the fill, fresh page in %0d ways",
+          cycle, offset, set, fc_fill_way, victim_way, fc_s2 - fc_fill, copies_of(c, fresh));
+      if (fc_fill < 0 || fc_s2 < 0) begin
+        fail("fill-clear probes missed the fill or the store");
+        continue;
+      end
+      if (fc_fill_way == victim_way && fc_s2 - fc_fill >= 0 && fc_s2 - fc_fill <= 1)
+        hazard[fc_s2-fc_fill]++;
+      if (dir_status[3][1] == STATUS_OK) fail("store to a read-only page answered OK");
+      if (copies_of(c, fresh) != 1)
+        fail($sformatf("fresh page held in %0d ways after its fill", copies_of(c, fresh)));
+    end
+
+    // The store must have reached S2 in the fill cycle and the one after
+    $display("PERF l2slice_fill_clear_hazard_cases %0d in the fill cycle, %0d one cycle after",
+             hazard[0], hazard[1]);
+    if (hazard[0] == 0 || hazard[1] == 0) fail("store never met the fill in S2 as intended");
+    walk_lat_min = 4;
+    walk_lat_max = 40;
+    p_ready = 70;
+  endtask
+
+
   // Steady miss traffic with every MSHR busy. The waits must stay within
   // the specification's bound, computed from the longest walk seen.
   task automatic test_starve();
@@ -1756,7 +2020,8 @@ module tb_l2slice;
 
     if (test_name == "parity") csr_scrub_interval = 16'd32;
     if (test_name == "merge" || test_name == "align" || test_name == "scrub" ||
-        test_name == "replace" || test_name == "count" || test_name == "window") begin
+        test_name == "replace" || test_name == "count" || test_name == "window" ||
+        test_name == "window_inv" || test_name == "fill_clear") begin
       traffic_on = 0;
       inv_on = 0;
     end
@@ -1772,6 +2037,8 @@ module tb_l2slice;
       "scrub":   test_scrub();
       "replace": test_replace();
       "window":  test_window();
+      "window_inv": test_window_inv();
+      "fill_clear": test_fill_clear();
       "starve":  test_starve();
       "reset": begin
         for (int r = 0; r < 3; r++) begin
