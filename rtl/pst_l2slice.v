@@ -484,8 +484,21 @@ module pst_l2slice (
   reg [NUM_WAYS*NUM_FILTERS-1:0] l2_fcov_q_s2;
   reg [NUM_FILTERS-1:0] l2_fseen_s2;
 
+  // Mark the ways that a fill writes while the read is in S1
+  reg [NUM_WAYS-1:0] l2_fwrite_s1;
+  reg [NUM_WAYS-1:0] l2_fwrite_s2;
+
+  always @* begin : b_fill_mark
+    integer w;
+
+    for (w = 0; w < NUM_WAYS; w = w + 1) begin
+      l2_fwrite_s1[w] = l2_fill_s0 && l2_fill_way == w[WAY_W-1:0] && l2_fill_set == l2_addr_s1[w];
+    end
+  end
+
   always @(posedge clk) begin : b_check_reg
     if (l2_read_s1) begin
+      l2_fwrite_s2 <= l2_fwrite_s1;
       l2_par_q_s2  <= l2_par_s1;
       l2_tag_q_s2  <= l2_tag_s1;
       l2_perm_q_s2 <= l2_perm_s1;
@@ -563,6 +576,9 @@ module pst_l2slice (
   // Clear covered, failing and corrupt entries. A lookup also clears a tag
   // hit that a filter hid from it, because the walk that follows would
   // otherwise write the page into a second way before the sweep gets there.
+  // Skip a way that a fill wrote while the read was in S1, since the entry
+  // that was checked is gone and the clear would remove the new one. A fill
+  // in the S2 cycle itself is handled by the write order below.
   reg [NUM_WAYS-1:0] l2_clear_s2;
   wire [NUM_WAYS-1:0] l2_err_s2 = l2_par_err_s2 | l2_pair_err_s2;
   wire [NUM_WAYS-1:0] l2_hidden_s2 = l2_tag_hit_s2 & (l2_filter_cov_s2 | {NUM_WAYS{l2_fnew_s2}});
@@ -571,10 +587,11 @@ module pst_l2slice (
     integer w;
 
     for (w = 0; w < NUM_WAYS; w = w + 1) begin
-      l2_clear_s2[w] = l2_err_s2[w] || (l2_probe_s2 && l2_probe_cov_s2[w]) ||
-          (l2_sweep_s2 && l2_filter_cov_s2[w]) ||
-          (l2_perm_fail_s2 && l2_hit_way_s2 == w[WAY_W-1:0]) ||
-          (l2_lookup_s2 && l2_hidden_s2[w]);
+      l2_clear_s2[w] = !l2_fwrite_s2[w] &&
+          (l2_err_s2[w] || (l2_probe_s2 && l2_probe_cov_s2[w]) ||
+           (l2_sweep_s2 && l2_filter_cov_s2[w]) ||
+           (l2_perm_fail_s2 && l2_hit_way_s2 == w[WAY_W-1:0]) ||
+           (l2_lookup_s2 && l2_hidden_s2[w]));
     end
   end
 
@@ -677,16 +694,19 @@ module pst_l2slice (
       end
       for (i = 0; i < NUM_SETS; i = i + 1) l2_plru_q[i] <= 7'd0;
     end else begin
-      // Set on a fill, then clear, so that a clear wins
-      if (l2_fill_s0) begin
-        l2_valid_a_q[l2_fill_way][l2_fill_set] <= 1'b1;
-        l2_valid_b_q[l2_fill_way][l2_fill_set] <= 1'b1;
-      end
+      // Clear, then set on a fill, then flush. An S2 clear checked the entry
+      // read two cycles before, so a fill into the same way now must win.
       for (w = 0; w < NUM_WAYS; w = w + 1) begin
         if (l2_clear_s2[w]) begin
           l2_valid_a_q[w][l2_addr_s2[w]] <= 1'b0;
           l2_valid_b_q[w][l2_addr_s2[w]] <= 1'b0;
         end
+      end
+      if (l2_fill_s0) begin
+        l2_valid_a_q[l2_fill_way][l2_fill_set] <= 1'b1;
+        l2_valid_b_q[l2_fill_way][l2_fill_set] <= 1'b1;
+      end
+      for (w = 0; w < NUM_WAYS; w = w + 1) begin
         if (inv_flush_all) begin
           l2_valid_a_q[w] <= {NUM_SETS{1'b0}};
           l2_valid_b_q[w] <= {NUM_SETS{1'b0}};
