@@ -151,6 +151,14 @@ needs X, load needs R, store needs W and the dirty bit, a user access needs
 U) is a miss, and the entry is cleared so that the walk's result replaces it.
 When several ways hit, the lowest one is used.
 
+An S2 clear (a failed permission check, a hidden tag hit, a corrupt entry, a
+probe or a sweep) applies to the entry that was read in S0. A fill can write
+the same way while the read is in S1 or S2, and the clear must not remove the
+new entry. A fill in the read's S1 cycle is therefore recorded per way and
+blocks the clear of that way, and a fill in the read's S2 cycle takes
+priority over the clear in the valid pair update. Only the global flush
+takes priority over a fill.
+
 A lookup reserves a return credit in S0 and uses it in S2, so a hit is never
 late. While a walk result waits to be forwarded, one credit is kept free for
 it.
@@ -163,13 +171,21 @@ roots included, and the 4 KiB VPN) while that MSHR has no accepted walk
 result, or allocates a new one. The requester is recorded as a waiter. A
 result that fails the epoch check leaves the MSHR open while it walks again.
 
-An accepted translation that will be written into a 4 KiB way opens the
-MSHR's fill window. The window lasts until two cycles after the fill is
-written, so it covers every lookup that read the set before the write. A
-miss of the same key that reaches S3 in the window joins the MSHR as a
-waiter when the held translation passes the permission check that S2 applies
-to a hit. The waiter is eligible at once, so the join adds no walk. A fill
-that the epoch check drops at the write closes the window at once.
+Every accepted whole translation opens the MSHR's fill window, whatever its
+page size (4 KiB, 2 MiB or 1 GiB), unless the MSHR is no-fill. A splintered
+translation is not written and opens no window. The window lasts until two
+cycles after the fill is written, so it covers every lookup that read the set
+before the write. A miss of the same key that reaches S3 in the window joins
+the MSHR as a waiter when all of these hold:
+
+* the held translation carries the slice's current epoch,
+* no broadcast descriptor arrives in that cycle, and
+* the held translation passes the permission check that S2 applies to a hit.
+
+The waiter is eligible at once, so the join adds no walk. A translation older
+than the slice's epoch is never given to a new waiter, because the L1 would
+drop it and the resent miss could join the same MSHR again. A fill that the
+epoch check drops at the write closes the window at once.
 
 .. list-table::
    :header-rows: 1
@@ -179,8 +195,9 @@ that the epoch check drops at the write closes the window at once.
    * - ``s <= r``
      - Merges before the result
    * - ``r + 1 <= s <= f + 2``
-     - Joins the held translation, or takes its own MSHR if the permission
-       check fails
+     - Joins the held translation, or takes its own MSHR if the translation
+       is older than the slice's epoch, a broadcast descriptor arrives in
+       ``s``, or the permission check fails
    * - ``s >= f + 4``
      - Read the written entry, so it hits, or fails the permission check,
        clears the way and walks
@@ -191,10 +208,13 @@ result, so the walks it makes are bounded by the access types and privileges
 of the waiters it already holds.
 
 A miss that cannot join takes its own MSHR. That MSHR is marked no-fill when
-another MSHR of the same key may still write the array (one that is walking,
-in its window, or holding a fault or error with waiters left to walk for).
-A no-fill MSHR forwards its result to its waiters and writes nothing, so a
-page is written by one MSHR at a time and never held in two ways.
+another valid MSHR of the same key that is not no-fill is walking, is in its
+fill window, or holds a fault or an error. An MSHR that holds a fault or an
+error counts until it is released, even when none of its waiters is left to
+walk for. A no-fill MSHR forwards its result to its waiters and writes
+nothing, so a page is written by one MSHR at a time and never held in two
+ways. The page may then stay unwritten, and the next miss of the page walks
+again.
 
 A miss that cannot merge and finds no MSHR free for it is parked at the tail
 of the park queue, which holds the full request. Only the head of the queue
