@@ -325,6 +325,7 @@ module tb_l2slice;
   int win_result;
   int win_fill;
   int win_s3;
+  bit win_refused;
 
   // Stale-window probes: joins to an old record and stale answers per request
   int stale_joins = 0;
@@ -557,8 +558,13 @@ module tb_l2slice;
           win_result = cycle;
         if (dut.l2_fill_s0 && dut.ms_fill_vpn == win_vpn && win_fill < 0) win_fill = cycle;
         if (dut.l2_lk_s3 && dut.l2_req_s3[SREQ_SRC_LSB+:TLB_ID_W] == TLB_ID_W'(3) &&
-            dut.l2_req_s3[MREQ_MQID_LSB+:MQ_ID_W] == MQ_ID_W'(3) && win_s3 < 0)
+            dut.l2_req_s3[MREQ_MQID_LSB+:MQ_ID_W] == MQ_ID_W'(3) && win_s3 < 0) begin
           win_s3 = cycle;
+          for (int m = 0; m < 8; m++)
+          if (dut.u_mshr.ms_valid_q[m] && dut.u_mshr.ms_vpn_q[m] == win_vpn &&
+              dut.u_mshr.ms_window[m] && !dut.u_mshr.ms_join_ok[m])
+            win_refused = 1;
+        end
         if (dut.l2_lk_s3 && dut.l2_req_s3[SREQ_SRC_LSB+:TLB_ID_W] == TLB_ID_W'(3)) begin
           for (int m = 0; m < 8; m++)
           if (dut.u_mshr.ms_valid_q[m] && dut.u_mshr.ms_vpn_q[m] == win_vpn &&
@@ -1570,9 +1576,10 @@ module tb_l2slice;
   endtask
 
   // A second miss for a page offered in every cycle around its first walk
-  // result and fill. A load must join the first walk's answer. A store that
-  // the load's clean entry fails walks on its own. The page must never sit
-  // in two ways.
+  // result and fill. A load must join the first walk's answer, unless a
+  // broadcast has made the held answer older than the slice epoch or arrives
+  // in that cycle, and then it walks on its own. A store that the load's
+  // clean entry fails walks on its own. The page must never sit in two ways.
   task automatic test_window();
     int walks_per_mshr = 6;
     int forward_limit = 1 + 4;
@@ -1587,6 +1594,7 @@ module tb_l2slice;
     int fill_gap = 100;
     int held_gap = 0;
     int held_joins = 0;
+    int refused = 0;
     p_error = 0;
     p_ready = 100;
     walk_lat_min = 1;
@@ -1614,6 +1622,7 @@ module tb_l2slice;
         win_result = -1;
         win_fill = -1;
         win_s3 = -1;
+        win_refused = 0;
         win_on = 1;
         walks = n_walks;
         first_serial = walk_serial;
@@ -1645,8 +1654,10 @@ module tb_l2slice;
         end
         if (kind < 2 && win_fill - win_result < fill_gap) fill_gap = win_fill - win_result;
         if (kind == 2 && win_fill - win_result > held_gap) held_gap = win_fill - win_result;
-        if (kind == 2 && win_fill - win_result > 2 && win_s3 > win_result && win_s3 <= win_fill + 2)
+        if (kind == 2 && win_fill - win_result > 2 && win_s3 > win_result &&
+            win_s3 <= win_fill + 2 && !win_refused)
           held_joins++;
+        if (win_refused) refused++;
         if (win_s3 <= win_result) seen_before[kind]++;
         else if (win_s3 >= win_fill + 4) seen_after[kind]++;
         else seen_fill[kind][win_s3-win_fill] = 1;
@@ -1655,11 +1666,17 @@ module tb_l2slice;
         if (!dir_done[1][2] || dir_status[1][2] != STATUS_OK) fail("first miss not answered");
         if (!dir_done[3][3] || dir_status[3][3] != STATUS_OK) fail("second miss not answered");
         if (dir_serial[1][2] != first_serial) fail("first miss not answered by its walk");
-        if (kind != 1) begin
+        // A load refused because of the broadcast walks on its own
+        if (kind == 0 && win_refused) fail("window join refused with no broadcast");
+        if (kind != 1 && !win_refused) begin
           if (n_walks - walks != 1)
             fail($sformatf("second load miss started a walk (%0d walks)", n_walks - walks));
           if (dir_serial[3][3] != 0 && dir_serial[3][3] != first_serial)
             fail("second load miss answered by another walk");
+        end else if (kind == 2) begin
+          if (n_walks - walks != 2)
+            fail($sformatf("refused load miss made %0d walks", n_walks - walks - 1));
+          if (dir_serial[3][3] == first_serial) fail("refused load miss answered by the held walk");
         end else if (n_walks - walks > 2) begin
           fail($sformatf("%0d walks for one load and one store", n_walks - walks));
         end
@@ -1679,10 +1696,13 @@ module tb_l2slice;
     // Bound of the specification with the walk time of this run
     mshr_life = walks_per_mshr * (max_walk + 16 * forward_limit) + 3 * 8 + 3;
     answer_bound = (generations + 1) * mshr_life + (ahead + 1) * replay_limit + 12;
-    if (held_joins == 0) fail("no second miss joined while the fill was held back");
+    // A broadcast that holds the fill back also moves the epoch, so the
+    // misses in the held part of the window must be refused, not joined
+    if (refused == 0) fail("no second miss met a window closed to joins by the broadcast");
     $display("PERF l2slice_window_fill_cycles_after_result %0d", fill_gap);
-    $display("PERF l2slice_window_held_fill_cycles_after_result %0d (%0d joins while held)",
-             held_gap, held_joins);
+    $display(
+        "PERF l2slice_window_held_fill_cycles_after_result %0d (%0d joins while held, %0d refused)",
+        held_gap, held_joins, refused);
     $display("PERF l2slice_window_max_answer_cycles %0d (bound %0d)", max_answer, answer_bound);
     if (max_answer > answer_bound) fail("a miss was answered past the bound");
     walk_lat_min = 4;
