@@ -496,9 +496,13 @@ module pst_l2slice (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin : b_fill_mark_reg
+    if (!rst_n) l2_fwrite_s2 <= {NUM_WAYS{1'b0}};
+    else if (l2_read_s1) l2_fwrite_s2 <= l2_fwrite_s1;
+  end
+
   always @(posedge clk) begin : b_check_reg
     if (l2_read_s1) begin
-      l2_fwrite_s2 <= l2_fwrite_s1;
       l2_par_q_s2  <= l2_par_s1;
       l2_tag_q_s2  <= l2_tag_s1;
       l2_perm_q_s2 <= l2_perm_s1;
