@@ -1719,7 +1719,7 @@ module tb_l2slice;
   endfunction
 
   // A broadcast that covers a page lands between the walk result and a fill
-  // held back by four fills ahead of it. A second miss is offered in every
+  // held back by six fills ahead of it. A second miss is offered in every
   // cycle around the window. No miss may join the old record, each request
   // may be answered with it at most once, and the page must never sit in
   // two ways.
@@ -1731,9 +1731,9 @@ module tb_l2slice;
     walk_lat_min = 1;
     walk_lat_max = 1;
     for (int bc_delay = 1; bc_delay <= 3; bc_delay++) begin
-      for (int offset = -8; offset <= 12; offset++) begin
+      for (int offset = -8; offset <= 16; offset++) begin
         bit [35:0] v = window_page(0);
-        bit [35:0] other[4];
+        bit [35:0] other[6];
         bit [INVD_W-1:0] d = '0;
         int walks;
         int release_at;
@@ -1745,8 +1745,8 @@ module tb_l2slice;
           return;
         end
 
-        // Queue four walks of other pages, then the walk of the page
-        for (int i = 0; i < 4; i++) begin
+        // Queue six walks of other pages, then the walk of the page
+        for (int i = 0; i < 6; i++) begin
           other[i] = '0;
           for (int k = 0; k < 100000 && other[i] == 0; k++) begin
             bit [35:0] u = {$urandom, $urandom} & 36'hfffffffff;
@@ -1763,15 +1763,15 @@ module tb_l2slice;
         win_on = 1;
         walks = n_walks;
         walk_release = cycle + 1000;
-        for (int i = 0; i < 4; i++) push_req(5 + 2 * i, 0, ahead_ctx, other[i], ACC_LOAD, 0);
+        for (int i = 0; i < 6; i++) push_req(5 + 2 * i, 0, ahead_ctx, other[i], ACC_LOAD, 0);
         push_req(1, 2, 2, v, ACC_LOAD, 0);
-        while (n_walks - walks < 5) @(posedge clk);
+        while (n_walks - walks < 7) @(posedge clk);
         repeat (4) @(posedge clk);
 
         // Release the walks, answered one a cycle, the page's last
         release_at = cycle + 4;
         walk_release = release_at;
-        result_at = release_at + 4;
+        result_at = release_at + 6;
         bc_at = result_at + bc_delay;
         send_at = result_at + offset;
         d[INVD_TYPE_LSB+:INV_TYPE_W] = INV_GUEST_VA;
@@ -1805,7 +1805,7 @@ module tb_l2slice;
         if (dir_drops[3][3] > 1)
           fail($sformatf("second miss answered %0d times with the old record", dir_drops[3][3]));
         if (copies_of(2, v) > 1) fail($sformatf("page %h held in %0d ways", v, copies_of(2, v)));
-        if (copies_of(ahead_ctx, other[3]) == 1) resident = other[3];
+        if (copies_of(ahead_ctx, other[5]) == 1) resident = other[5];
       end
     end
 
