@@ -42,7 +42,7 @@ netlist-reset:
 
 # CI runs the drawn rows and the proof rows within their processor-time budget; mutants-all runs
 # the whole table
-MUTANTS_CI_ROWS := 1-30,68-70
+MUTANTS_CI_ROWS := 1-30,68-76
 
 mutants:
 	python3 scripts/mutants.py run --rows $(MUTANTS_CI_ROWS) --known dv/mutants_survivors.txt
