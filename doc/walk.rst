@@ -442,14 +442,56 @@ stale in a later cycle extends this to ``2 * (WALK_TIMEOUT + T_end)`` cycles
 from the last such descriptor. With the proof's limit of 4 and two contexts
 these are 52 and 104 cycles.
 
-An unbounded run of ``a_walk_bound`` with ``abc pdr`` reached frame 55 and
-was stopped undecided after 25 minutes of wall time on a loaded machine, so
-the bound is checked to depth 60 instead. That depth holds a request accepted in the first six cycles after
-reset, with the other context busy and reads held or answered at any time,
-but not a walk restarted by an invalidation, whose allowance of 104 cycles
-is longer than the depth. The proof therefore shows the answer bound only
-for early requests. The simulation checker below checks it for every request
-in the walker and top-level testbenches.
+The answer bound is not proved without a depth bound. ``bound_one`` and
+``bound_two`` check it with ``abc bmc3`` to depth 60, which holds a request
+accepted in the first six cycles after reset, with the other context busy
+and reads held or answered at any time. It does not reach a walk restarted
+by an invalidation, whose allowance of 104 cycles is longer than the depth.
+The proof therefore shows the answer bound only for early requests, and the
+simulation checker below checks it for every request in the walker and
+top-level testbenches.
+
+Unbounded runs of ``a_walk_bound`` at one slice were stopped undecided. Each
+ran the ``bound_one`` script in ``mode prove`` on a machine shared with other
+jobs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Engine line
+     - Last frame
+     - Wall time
+     - Processor time
+   * - ``abc pdr``
+     - 55
+     - 25 min
+     - Not recorded
+   * - ``abc scorr; dc2; pdr``
+     - 54
+     - 12 min
+     - Not recorded
+   * - ``abc pdr -l``
+     - 54
+     - 16 min
+     - 10.4 min
+   * - ``abc scorr; dc2; pdr -l``
+     - 50
+     - 16 min
+     - 10.5 min
+
+SymbiYosys starts ``pdr`` with ABC's anytime schedule (``-l``). With one
+property that schedule gives up on the property at frame 55 or 56 and
+starts again from a low frame, so it makes no headway. Write ``abc pdr -l``
+to turn the schedule off, because the engine line's ``-l`` toggles it back.
+
+A scratch copy of the walker whose walk count stops at the limit did no
+better (frame 49 after 10.3 minutes of processor time with
+``abc scorr; dc2; pdr -l``), so the width of the count is not what holds the
+proof back. The count in ``pst_walk_ctl`` runs on past the limit on purpose.
+If the limit is raised during a walk, the walk must still be measured from its start (see the
+section Walk timeout of the unit-interface guide), and a count held at the
+old limit would let the walk run longer.
 
 The walk limit of 4 is shorter than most walks. A cover run at this limit
 reached a timeout result 12 cycles after reset and no translation within 25
@@ -517,6 +559,15 @@ walker RTL and never to the product. These are deliberate test bugs:
      - ``once_one``, ``a_walk_once`` at step 14
    * - ``rtl/pst_walk_ctl.v``
      - A result that is not an error is never offered to the result port
+     - ``bound_one``, ``a_walk_bound`` at step 56
+   * - ``rtl/pst_walk_ctl.v``
+     - ``done_req`` takes ``rec_error && !w_stale`` in place of
+       ``rec_error || !w_stale``, so a result that is not an error is held
+       forever
+     - ``bound_one``, ``a_walk_bound`` at step 56
+   * - ``rtl/pst_walk_out.v``
+     - ``wrsp_v_q`` is loaded with 0 in place of ``done_valid``, so no
+       result leaves
      - ``bound_one``, ``a_walk_bound`` at step 56
 
 The checker ``pst_walk_once_sva`` states the same properties as concurrent
