@@ -489,9 +489,9 @@ A scratch copy of the walker whose walk count stops at the limit did no
 better (frame 49 after 10.3 minutes of processor time with
 ``abc scorr; dc2; pdr -l``), so the width of the count is not what holds the
 proof back. The count in ``pst_walk_ctl`` runs on past the limit on purpose.
-If the limit is raised during a walk, the walk must still be measured from its start (see the
-section Walk timeout of the unit-interface guide), and a count held at the
-old limit would let the walk run longer.
+If the limit is raised during a walk, the walk must still be measured from
+its start (see the section Walk timeout of the unit-interface guide), and a
+count held at the old limit would let the walk run longer.
 
 The walk limit of 4 is shorter than most walks. A cover run at this limit
 reached a timeout result 12 cycles after reset and no translation within 25
