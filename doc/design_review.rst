@@ -466,3 +466,64 @@ design.
        answer-time monitor and the slice checker use it.
      - ``formal/mshr`` task ``bound_bmc`` (fault held at most ``F + 3``
        cycles, to a depth of 20), ``pst_l2_mshr_sva`` in the slice tests
+
+Review of the fill-window join
+------------------------------
+
+The fill-window join (row 35) was reviewed from the requirements and the
+changed architecture only, while its RTL was being written. The cases worked
+through were a join in the fill cycle, a store after a load with D clear, a
+user access after a supervisor walk, two cores with one context, a fault
+followed by a translation in one MSHR, a splintered result, a dropped write,
+a no-fill MSHR whose owner's write is then dropped, a hit hidden by a filter,
+parity errors, park-queue replays before and after the write, full MSHR,
+waiter and park tables, and the bound arithmetic. Rows 38 to 40 could be
+shown, and each was fixed after the RTL had landed in its first form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 38
+     - An MSHR's translation is accepted one cycle before an INVLPG of its
+       page reaches the slice, and four other fills are ahead of its write.
+       A miss of the page joins the held translation, the L1 drops the answer
+       by its epoch rule and sends the miss again, and the resent miss joins
+       the same record again. One invalidation then costs a lookup more than
+       the one extra L2 request that Answer time allows.
+     - medium
+     - A miss joins a window only while the held translation carries the
+       slice's epoch and no descriptor arrives in that cycle. Otherwise it
+       parks until the window ends and then hits the written entry, or walks
+       if the write was dropped, so it still makes no second walk.
+     - ``l2slice_window_inv`` (a covering broadcast one to three cycles
+       after the result, the fill held behind six others, the second miss
+       from -8 to +16 cycles; fails with joins allowed to an old record),
+       ``l2slice_window`` (held-fill case, a broadcast of another context)
+   * - 39
+     - A lookup reads a set in cycle ``f - 1``, and in cycle ``f`` a fill
+       writes a new page into a way whose old tag the lookup hit but could
+       not use (hidden by a filter, failing its permission check, or
+       corrupt). The lookup's S2 clear then removes the new page.
+     - low
+     - A fill in the lookup's S1 cycle marks its way, and the lookup's S2
+       clear skips that way. A fill in the S2 cycle wins the valid-pair
+       write over the clear. The whole-slice flush still wins over both.
+     - ``l2slice_fill_clear`` (a store failing its permission check offered
+       from -8 to +8 cycles around a fill into its way; fails before the
+       fix). The hidden-hit, corrupt-entry, probe and sweep clears use the
+       same mask but no test sets them against a fill.
+   * - 40
+     - The slice guide and the change description gave different rules: the
+       guide opened the window only for a 4 KiB write and let a new MSHR fill
+       after a fault, while the RTL opens it for every whole translation and
+       marks that MSHR no-fill. A model written from the guide would predict
+       a different number of walks.
+     - low
+     - The slice guide states the rules as built.
+     - ``l2slice_window``, ``l2slice_window_inv``

@@ -1376,9 +1376,12 @@ that completed before the request was accepted.
    * - Miss to a page whose MSHR already has its first result
      - While the MSHR's translation waits to be written, and for two cycles
        after, the miss is answered with that translation and makes no walk,
-       if the translation passes the miss's permission check. Otherwise it
-       takes its own walk, whose result is returned but written only when no
-       other walk of the page can still write.
+       if the translation passes the miss's permission check and no
+       invalidation has reached the slice since the result. After such an
+       invalidation the miss waits for the write and then hits, or walks if
+       the invalidation covered the page. A miss that fails the permission
+       check takes its own walk, whose result is returned but written only
+       when no other walk of the page can still write.
    * - Lookup and invalidation
      - A lookup accepted after the cycle of ``inv_done`` never gets a covered
        translation. One accepted earlier may get either.

@@ -207,7 +207,9 @@ The slice keeps these rules, which the slice pipeline model in
   is in S1 turns the lookup into a miss.
 * No fill wins S0 in a cycle that carries a descriptor, and a fill's epoch is
   checked when it wins S0, not when it arrives.
-* A clear wins over a fill of the same set in the same cycle.
+* A whole-slice flush wins over a fill in the same cycle. A lookup's S2
+  clear gives way to a fill of the same way in the same cycle, and skips a
+  way that a fill wrote while the lookup was in S1.
 * The hit epoch stays at the previous epoch until every descriptor of the
   batch has been received and is in effect, so a hit may carry an older
   epoch than the one current in S2. An older epoch only makes a receiver

@@ -253,8 +253,11 @@ Verification
 - The walker's answer bound (``formal/walk``, tasks ``bound_one`` and
   ``bound_two``) is checked only to depth 60. That covers requests accepted
   in the first six cycles after reset and no walk restarted by an
-  invalidation. An unbounded ``abc pdr`` run stopped undecided at frame 55
-  after 25 minutes.
+  invalidation. Unbounded ``abc pdr`` runs at one slice, with and without
+  ``scorr; dc2`` and with ABC's anytime schedule on and off, were stopped
+  undecided at frames 48 to 56 after up to 16 minutes (walker guide,
+  Exactly-once proof). Neither k-induction nor an unbounded ``bound_two``
+  was tried.
 - The walker proofs fix the walk limit at 4 and cut the data inputs (walker
   guide). A cover run at that limit reached a timeout result at cycle 12 and
   no translation by cycle 25, where it was stopped, so the proofs mostly see

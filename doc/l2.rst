@@ -184,8 +184,13 @@ the MSHR as a waiter when all of these hold:
 
 The waiter is eligible at once, so the join adds no walk. A translation older
 than the slice's epoch is never given to a new waiter, because the L1 would
-drop it and the resent miss could join the same MSHR again. A fill that the
-epoch check drops at the write closes the window at once.
+drop it and the resent miss could join the same MSHR again. A miss that the
+held translation would answer but for the epoch or a broadcast in its cycle
+is parked instead, and the park queue's head does not replay into a new
+MSHR while its key's window stays closed to it. Once the window ends, the
+replay reads the written entry and hits, or, when the write was dropped,
+misses and walks. A fill that the epoch check drops at the write closes the
+window at once.
 
 .. list-table::
    :header-rows: 1
@@ -195,9 +200,10 @@ epoch check drops at the write closes the window at once.
    * - ``s <= r``
      - Merges before the result
    * - ``r + 1 <= s <= f + 2``
-     - Joins the held translation, or takes its own MSHR if the translation
-       is older than the slice's epoch, a broadcast descriptor arrives in
-       ``s``, or the permission check fails
+     - Joins the held translation. It parks until the window ends if the
+       translation is older than the slice's epoch or a broadcast descriptor
+       arrives in ``s``, and takes its own MSHR if the permission check
+       fails
    * - ``s >= f + 4``
      - Read the written entry, so it hits, or fails the permission check,
        clears the way and walks

@@ -339,7 +339,8 @@ compares the rule with the RTL as it stood when the models were run.
      - Not stated in the architecture. ``pst_l2_mshr`` checks again at the write.
    * - A clear and a fill of the same valid flop in one cycle leave it clear.
      - The whole-slice clear must win. For a probe either order is safe.
-     - ``pst_l2slice`` gives every clear priority.
+     - ``pst_l2slice`` gives the whole-slice flush priority, and a fill wins
+       over a lookup's S2 clear of the same way.
    * - Only sweep reads issued after a filter's install count for it.
      - This is the safe reading. Counting reads already in flight was checked
        as well (``slice_sweep_in_flight``) and is also safe, because no fill

@@ -193,6 +193,7 @@ module pst_l2_mshr (
   reg [MS_CNT_W-1:0] ms_free_cnt;
   reg [WT_W-1:0] wt_free_idx;
   reg ms_key_any_writer;
+  reg ms_key_wait;
 
   // A miss joins an open entry of its key, or one in its fill window whose
   // translation passes the miss's permission check. Joining in the window
@@ -208,6 +209,7 @@ module pst_l2_mshr (
     ms_free_idx = {MS_W{1'b0}};
     ms_free_cnt = {MS_CNT_W{1'b0}};
     ms_key_any_writer = 1'b0;
+    ms_key_wait = 1'b0;
     for (m = NUM_MSHRS - 1; m >= 0; m = m - 1) begin
       key_eq = ms_valid_q[m] && ms_ctx_q[m] == s3_ctx && ms_vpn_q[m] == s3_vpn;
       if (key_eq && (ms_open_q[m] || (ms_join_ok[m] && rec_allows(
@@ -217,6 +219,8 @@ module pst_l2_mshr (
         ms_match_idx = m[MS_W-1:0];
       end
       if (key_eq && ms_writer[m]) ms_key_any_writer = 1'b1;
+      if (key_eq && ms_window[m] && !ms_join_ok[m] && rec_allows(ms_rec_q[m], s3_acc, s3_user))
+        ms_key_wait = 1'b1;
       if (!ms_valid_q[m]) begin
         ms_free_any = 1'b1;
         ms_free_idx = m[MS_W-1:0];
@@ -236,7 +240,10 @@ module pst_l2_mshr (
   wire rp_room = {{(MS_CNT_W > RP_CNT_W ? MS_CNT_W - RP_CNT_W : 0) {1'b0}}, rp_count_q} < ms_free_cnt;
   wire s3_take = s3_valid && s3_miss;
   wire s3_merge = s3_take && ms_match_any;
-  wire s3_alloc = s3_take && !ms_match_any && ms_free_any && (s3_replay || rp_room);
+  // A miss that its key's fill window would answer, but for a broadcast since
+  // the result, parks until the window closes instead of walking again. It
+  // then hits the written entry, or walks if the write was dropped.
+  wire s3_alloc = s3_take && !ms_match_any && !ms_key_wait && ms_free_any && (s3_replay || rp_room);
   wire s3_park = s3_take && !ms_match_any && !s3_alloc;
   wire s3_attach = s3_merge || s3_alloc;
   wire [MS_W-1:0] s3_attach_idx = ms_match_any ? ms_match_idx : ms_free_idx;

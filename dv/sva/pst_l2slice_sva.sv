@@ -30,6 +30,7 @@ module pst_l2slice_sva (
     s3_alloc,
     s3_park,
     s3_replay,
+    s3_key_wait,
     waiter_valid,
     free_waiters,
     park_count,
@@ -90,6 +91,7 @@ module pst_l2slice_sva (
   input s3_alloc;
   input s3_park;
   input s3_replay;
+  input s3_key_wait;
   input [NUM_WAITERS-1:0] waiter_valid;
   input [$clog2(NUM_WAITERS + 1)-1:0] free_waiters;
   input [RP_CNT_W-1:0] park_count;
@@ -183,8 +185,9 @@ module pst_l2slice_sva (
   a_park_room :
   assert property (@(posedge clk) disable iff (!rst_n) s3_park |-> park_count < NUM_REPLAYS);
 
-  // A replay that entered for a free MSHR always finds one, and a new miss
-  // never takes an MSHR kept for the parked misses
+  // A replay that entered for a free MSHR always finds one, unless its key's
+  // fill window holds it back, and a new miss never takes an MSHR kept for
+  // the parked misses
   reg replay_free_s1;
   reg replay_free_s2;
   reg replay_free_s3;
@@ -203,7 +206,7 @@ module pst_l2slice_sva (
 
   a_replay_served :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s3_valid && s3_replay && replay_free_s3 |-> !s3_park);
+      s3_valid && s3_replay && replay_free_s3 && !s3_key_wait |-> !s3_park);
   a_park_reserves :
   assert property (@(posedge clk) disable iff (!rst_n)
       s3_alloc && !s3_replay |-> $countones(~mshr_valid) > park_count);
@@ -329,6 +332,7 @@ bind pst_l2slice pst_l2slice_sva #(
     .s3_alloc(u_mshr.s3_alloc),
     .s3_park(u_mshr.s3_park),
     .s3_replay(l2_replay_s3),
+    .s3_key_wait(u_mshr.ms_key_wait),
     .waiter_valid(u_mshr.wt_valid_q),
     .free_waiters(u_mshr.wt_free_cnt_q),
     .park_count(u_mshr.rp_count_q),

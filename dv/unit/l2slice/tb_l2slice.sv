@@ -1576,9 +1576,9 @@ module tb_l2slice;
   endtask
 
   // A second miss for a page offered in every cycle around its first walk
-  // result and fill. A load must join the first walk's answer, unless a
+  // result and fill. A load must join the first walk's answer, or, when a
   // broadcast has made the held answer older than the slice epoch or arrives
-  // in that cycle, and then it walks on its own. A store that the load's
+  // in that cycle, park and hit the written entry. A store that the load's
   // clean entry fails walks on its own. The page must never sit in two ways.
   task automatic test_window();
     int walks_per_mshr = 6;
@@ -1666,17 +1666,13 @@ module tb_l2slice;
         if (!dir_done[1][2] || dir_status[1][2] != STATUS_OK) fail("first miss not answered");
         if (!dir_done[3][3] || dir_status[3][3] != STATUS_OK) fail("second miss not answered");
         if (dir_serial[1][2] != first_serial) fail("first miss not answered by its walk");
-        // A load refused because of the broadcast walks on its own
+        // A load refused because of the broadcast parks until the fill
         if (kind == 0 && win_refused) fail("window join refused with no broadcast");
-        if (kind != 1 && !win_refused) begin
+        if (kind != 1) begin
           if (n_walks - walks != 1)
             fail($sformatf("second load miss started a walk (%0d walks)", n_walks - walks));
           if (dir_serial[3][3] != 0 && dir_serial[3][3] != first_serial)
             fail("second load miss answered by another walk");
-        end else if (kind == 2) begin
-          if (n_walks - walks != 2)
-            fail($sformatf("refused load miss made %0d walks", n_walks - walks - 1));
-          if (dir_serial[3][3] == first_serial) fail("refused load miss answered by the held walk");
         end else if (n_walks - walks > 2) begin
           fail($sformatf("%0d walks for one load and one store", n_walks - walks));
         end
