@@ -179,6 +179,16 @@ Design
 - A fill that is ready in a broadcast cycle leaves that S0 slot empty, so at
   most one lookup slot is lost per broadcast cycle.
 - The L1's same-class join can send two requests for one page from one TLB.
+- A miss that waits for a fill window closed to it by a broadcast is parked,
+  and while it is the park queue's head it replays whenever an MSHR is free
+  and parks again, taking an S0 slot each time and holding the parked misses
+  behind it until the window ends.
+- The per-way fill mark that keeps a lookup's S2 clear off a freshly written
+  way has not been synthesized, so its timing at 450 MHz is argued, not
+  measured.
+- ``l2slice_fill_clear`` sets only the permission-failure clear against a
+  fill into the read way. The hidden-hit, corrupt-entry, probe and sweep
+  clears use the same mask but no test sets them against a fill.
 - After a fault or error result, a miss of the same page walks again in its
   own MSHR, and that result is not written while the first MSHR may still
   write. This keeps the walks per MSHR at six.
