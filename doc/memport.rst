@@ -183,13 +183,15 @@ Each unit was synthesized alone and timed at the slow corner.
 Verification
 ------------
 
-The testbench in ``dv/unit/axi`` runs both units against an AXI4 memory
-model. The model answers out of order across IDs with random latency (some
-reads take several hundred cycles), applies random back-pressure on every
-channel, and keeps an exclusive monitor per ID. Address regions select the
-special answers: ``SLVERR`` or ``DECERR`` on every access, ``SLVERR`` or
-``DECERR`` on writes only, ``OKAY`` to exclusive reads, or another agent's
-write that breaks exclusivity before half of the exclusive writes. A background agent also edits descriptors under traffic.
+The testbench in ``dv/unit/axi`` runs both units against the shared AXI4
+memory model ``dv/tb/pst_tb_axi_mem.sv``. The model answers out of order
+across IDs with random latency (some reads take several hundred cycles),
+applies random back-pressure on every channel, and keeps an exclusive
+monitor per ID. Words marked before reset select the special answers:
+``SLVERR`` or ``DECERR`` on every access or on writes only (fixed per word),
+``OKAY`` to exclusive reads, or a contended word, whose reservation is lost
+right after the exclusive read in half of the pairs. A background agent also
+edits descriptors under traffic.
 
 Eight walk contexts issue reads and updates at random, raise the stale flag
 at random, and cancel slow reads and some updates. Two reference models run
