@@ -469,7 +469,7 @@ Verification and build
    * - ``make formal``
      - SymbiYosys proofs at small sizes
    * - ``make synth``
-     - Full-size synthesis and timing
+     - Synthesis and slow-corner timing of the two-core, two-slice build
    * - ``make pnr``
      - ASAP7 OpenROAD flow of the two-core, two-slice build
 

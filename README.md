@@ -95,7 +95,7 @@ sets the job count (default `nproc`).
 | `make mutants` | the mutation table `dv/mutants.tsv` of deliberate test bugs, each applied to a copy and run against its test, and the equivalence proofs under `dv/eqy/` |
 | `make coverage` | line, branch and expression coverage of the RTL per file, and the test plan's cover points |
 | `make model` | rumur checks of the protocol models under `model/` (outside CI) |
-| `make synth` | synthesis and slow-corner timing (outside CI) |
+| `make synth` | synthesis of the two-core, two-slice build as one design and its slow-corner timing (outside CI) |
 | `make pnr` | the OpenROAD flow, unit by unit at reduced sizes from one config and SDC, because the two-core, two-slice build is too large to route here (outside CI) |
 | `make netlist-test`, `make netlist-reset` | the two-core smoke test on the netlist of the layout build, and its reset from X in Icarus (outside CI) |
 
