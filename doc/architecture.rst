@@ -471,7 +471,7 @@ Verification and build
    * - ``make synth``
      - Synthesis and slow-corner timing of the two-core, two-slice build
    * - ``make pnr``
-     - ASAP7 OpenROAD flow of the two-core, two-slice build
+     - ASAP7 OpenROAD flow, unit by unit at reduced sizes from one config and SDC
 
 The design review findings and their fixes are listed in
 ``doc/design_review.rst``.
