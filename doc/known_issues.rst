@@ -183,9 +183,11 @@ Design
   and while it is the park queue's head it replays whenever an MSHR is free
   and parks again, taking an S0 slot each time and holding the parked misses
   behind it until the window ends.
-- The per-way fill mark that keeps a lookup's S2 clear off a freshly written
-  way has not been synthesized, so its timing at 450 MHz is argued, not
-  measured.
+- The fill-window changes of the L2 slice (the per-way fill mark before the
+  S2 clear, and the permission check and epoch compare of held translations
+  in the S3 MSHR match) have not been synthesized, so their timing at 450 MHz
+  is argued, not measured. ``make synth`` and the slice's unit synthesis
+  ran on the RTL before them.
 - ``l2slice_fill_clear`` sets only the permission-failure clear against a
   fill into the read way. The hidden-hit, corrupt-entry, probe and sweep
   clears use the same mask but no test sets them against a fill.
