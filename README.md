@@ -116,15 +116,15 @@ cores, 4 slices, 8 walkers).
 | single-page invalidation, every lookup port busy, walks in flight | 48 cycles | 9 cycles | `top_perf_inv` |
 | eight INVLPGs issued in one cycle | 48 cycles | 16 cycles | `top_perf_inv` |
 | nested walks per 100 cycles, walker alone | 4 | 5.32 | `walk_perf` |
-| worst lookup answer time, every port missing on faulting and slow pages | the bound of the specification | 39,160 cycles (bound 12,292,333) | `top_bound_stress` |
-| the same with a walk limit of 2,000 cycles | the bound of the specification | 9,330 cycles | `top_bound_stress_b` |
-| answers of the full-size random test, per run of about 85,000 cycles | none | 22,366 to 39,615 | `top_random`, `_b`, `_c`, `_d` |
-| answers of the two-core random test, per run of about 200,000 cycles | none | 53,949 to 92,497 | `top2_random`, `_b`, `_c`, `_d` |
+| worst lookup answer time, every port missing on faulting and slow pages | the bound of the specification | 39,160 cycles (bound 12,299,893) | `top_bound_stress` |
+| the same with a walk limit of 2,000 cycles | the bound of the specification | 9,566 cycles | `top_bound_stress_b` |
+| answers of the full-size random test, per run of about 85,000 cycles | none | 18,313 to 37,268 | `top_random`, `_b`, `_c`, `_d` |
+| answers of the two-core random test, per run of about 200,000 cycles | none | 52,497 to 94,715 | `top2_random`, `_b`, `_c`, `_d` |
 
 The walk figures are measured with the accessed bits and access flags of the
 benchmark's tables set in advance, as `doc/interface.rst` states, so those
 walks issue no updates. With those bits clear, so that walks issue hardware
-updates, `top_perf_walk` measures 1.70 walks per 100 cycles. That is not the
+updates, `top_perf_walk` measures 1.72 walks per 100 cycles. That is not the
 target's condition.
 
 Unit layouts, each a separate top at the parameters given, from
