@@ -46,7 +46,7 @@ empty HOME unless the row names another command.
      - every unit meets the 222 ps margin; the least is ``pst_pwc`` with 226.7 ps
      - ``syn/synth.sh <unit>``, see ``doc/synthesis.rst``
    * - layout, unit by unit at reduced sizes
-     - ``sdn``, ``axi``, ``csr``, ``xbar``, ``ras``, ``adupd`` and ``pwc`` pass at both corners (table below); ``walk`` did not finish, ``itlb``, ``l1tlb`` and ``l2slice`` have no layout
+     - ``sdn``, ``axi``, ``csr``, ``xbar``, ``ras``, ``adupd``, ``pwc`` and ``itlb`` pass at both corners (README table); ``walk`` did not finish, ``l1tlb`` and ``l2slice`` have no layout
      - ``syn/pnr.sh <unit>`` (``make pnr``)
    * - reset of the netlist from X in Icarus
      - passes, 2,665 checks on the two-core netlist (645,170 cells), and fails on a copy with one flop's reset removed
@@ -109,13 +109,16 @@ Timing, synthesis and layout
   setup and 5.1 ps of hold slack and no violation; detailed routing was
   stopped once for lack of memory while two other units routed and once for
   time.
-- ``itlb`` (8 entries) was stopped for time during synthesis, and ``l1tlb`` (8
-  entries, one port) and ``l2slice`` have not been laid out. The reduced slice
-  (54,957 cells) stays above the 40,000-cell guide, because its own level
-  and its eight way checks do not shrink with the MSHR count, and only six
-  4 KiB ways have been tested.
-- The DTLB is laid out with one lookup port, because two ports take it to
-  56,751 cells even at eight entries.
+- ``l1tlb`` (the DTLB at 8 entries with both data ports, about 57,000 cells)
+  and ``l2slice`` have not been laid out, because each needs the machine to
+  itself for its route. The reduced slice (54,957 cells) stays above the
+  40,000-cell guide, because its own level and its eight way checks do not
+  shrink with the MSHR count, and only six 4 KiB ways have been tested.
+- ``xbar`` and ``pwc`` have not been laid out again on the RTL with the
+  crossbar's reset gate and the walk-cache filled bit.
+- The ``itlb`` layout (37,163 cells) meets setup at the slow corner by
+  222.5 ps and hold at the fast corner by 1.8 ps. Its route waited about an
+  hour for memory while other builds ran, and the flow took 154 minutes.
 - The hold slack at the fast corner is under 3 ps in every unit layout (0.3
   ps in ``adupd`` and 0.4 ps in ``ras``, both from an input port), because the
   flow repairs hold to 5 ps and routing takes most of it.
