@@ -841,6 +841,15 @@ routing along the edges of the small units.
      - 545.8
      - 0.3
      - passes: every net routed, no DRC or antenna violation
+   * - ``itlb``
+     - ``ENTRIES=8``, ``NUM_PORTS=1``, ``IS_ITLB=1``
+     - 37,163
+     - 5,172.7
+     - 222.5
+     - 28.5
+     - 693.4
+     - 1.8
+     - passes: every net routed, no DRC or antenna violation
 
 ``sdn`` took 21 minutes, ``axi`` 29 minutes, ``csr`` 42 minutes and ``xbar``
 97 minutes (70 of them in detailed routing, 4.8 GB peak) on a shared
@@ -868,6 +877,11 @@ worst hold paths at BC are ``sdn_slot_valid_q[1]`` (2.4 ps) and
 hold buffers. Earlier ``sdn`` layouts, with the port delays taken from the
 ideal clock edge, failed hold at BC by 1.8 ps, and with a 20 ps hold margin
 stopped in clock tree synthesis at the resizer's buffer limit.
+``itlb`` took 154 minutes, about an hour of it waiting for memory while
+other builds ran, and 63 minutes in detailed routing at 13.3 GB peak. Its
+worst setup path at WC runs from the fill input ``fill_mqid`` to the
+response register ``l1_rsp_va_q`` through the input budget, and its worst
+hold path at BC, with 1.8 ps, ends at an entry's valid flop ``l1_vld_q``.
 
 The other units have no finished layout:
 
@@ -877,8 +891,6 @@ The other units have no finished layout:
 
    * - Unit
      - State
-   * - ``itlb``
-     - stopped for time during synthesis, so that the walker could route.
    * - ``walk``
      - 40,318 cells and 5,312.8 um2 after global routing, with 161.4 ps of
        setup and 5.1 ps of hold slack there at the worst corner and no
@@ -886,7 +898,8 @@ The other units have no finished layout:
        while two other units routed, and once for time after it had been
        started again from the global route.
    * - ``l1tlb``, ``l2slice``
-     - not run.
+     - not run. ``l1tlb`` is now the DTLB with both data ports at eight
+       entries.
 
 Netlist checks
 --------------
