@@ -446,9 +446,10 @@ design.
        tests and the checker fail on the RTL before the fix.
    * - 36
      - The two-core build synthesized as one design (``make synth``) fails
-       setup by 41.2 ps on the S1WC lookup stage of ``pst_pwc``, which
-       selects an entry, reads it through a 64-way multiplexer, checks its
-       parity and clears it in one cycle (342 endpoints, TNS -10,786.9 ps).
+       setup on the S1WC lookup stage of ``pst_pwc``, which selects an entry,
+       reads it through a 64-way multiplexer, checks its parity and clears it
+       in one cycle: by 41.2 ps in a first run and by 100.1 ps (398
+       endpoints, TNS -21,130.3 ps) on the current RTL.
      - high
      - Not fixed. The fix registers the selected entry and its valid, parity
        and filled bits at the end of S1 and moves the parity check, the clear

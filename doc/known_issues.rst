@@ -72,14 +72,14 @@ Failing tests: none. ``dv/known_failures.txt`` is empty.
 Timing, synthesis and layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The two-core, two-slice build fails setup in ``make synth`` by 41.2 ps
-  (TNS -10,786.9 ps, 342 endpoints, all in the S1WC of ``pst_pwc``). The
-  S1WC lookup stage selects an entry, reads it through a 64-way multiplexer,
-  checks its parity and clears it in one cycle. The fix, registering the
-  selected entry and its valid, parity and filled bits at the end of S1 and
-  checking parity in S2, changes the walk-cache lookup latency and was not
-  made. That run mapped the build with the flow's area script and read the
-  walker control before its last change.
+- The two-core, two-slice build fails setup in ``make synth`` by 100.1 ps
+  (TNS -21,130.3 ps, 398 endpoints, all in ``pst_pwc``). The S1WC lookup
+  stage selects an entry, reads it through a 64-way multiplexer, checks its
+  parity and clears it and counts the error in one cycle. The fix,
+  registering the selected entry and its valid, parity and filled bits at
+  the end of S1 and checking parity in S2, changes the walk-cache lookup
+  latency and was not made. The run maps the build with the flow's area
+  script, and an earlier run of the same stage gave -41.2 ps.
 - The full-size design (``syn/synth.sh full``) has not been synthesized. With
   one module per kind of unit and the speed script it was stopped after 95
   minutes while mapping ``pst_pwc``, and it has not been run with the area
@@ -188,9 +188,9 @@ Design
   behind it until the window ends.
 - The fill-window changes of the L2 slice (the per-way fill mark before the
   S2 clear, and the permission check and epoch compare of held translations
-  in the S3 MSHR match) have not been synthesized, so their timing at 450 MHz
-  is argued, not measured. ``make synth`` and the slice's unit synthesis
-  ran on the RTL before them.
+  in the S3 MSHR match) are timed only unplaced in the two-core ``make
+  synth`` (533.6 ps of slack in the slice). ``syn/synth.sh l2slice`` was
+  not run again.
 - ``l2slice_fill_clear`` sets only the permission-failure clear against a
   fill into the read way. The hidden-hit, corrupt-entry, probe and sweep
   clears use the same mask but no test sets them against a fill.

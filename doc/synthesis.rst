@@ -415,12 +415,10 @@ Two-core build
 ``make synth`` synthesizes the layout build (``pst_top`` with
 ``NUM_CORES=2``, ``NUM_SLICES=2``, ``NUM_WALKERS=8``) as one design, maps it
 to ASAP7 with the area script and times it unplaced at the slow corner. The
-figures below come from the RTL before the removal of the unreachable walker
-control logic (``pst_walk_ctl``), which was not synthesized again.
-Elaboration builds one module per kind of unit, so the two DTLBs, the two
-ITLBs and the two slices share their modules. ``pst_sdn`` falls under the
-keep size and is flattened into ``pst_top``, so its logic counts as
-``(top level)``.
+figures below are of this tree. Elaboration builds one module per kind of
+unit, so the two DTLBs, the two ITLBs and the two slices share their
+modules. ``pst_sdn`` falls under the keep size and is flattened into
+``pst_top``, so its logic counts as ``(top level)``.
 
 .. list-table::
    :header-rows: 1
@@ -435,53 +433,53 @@ keep size and is flattened into ``pst_top``, so its logic counts as
      - Worst slack (ps)
    * - ``pst_l1tlb`` (DTLB, ITLB)
      - 4
-     - 383,992
+     - 385,096
      - 45,474
      - 0
      - 0
-     - 341.1 (DTLB), 837.6 (ITLB)
+     - 331.5 (DTLB), 828.0 (ITLB)
    * - ``pst_pwc``
      - 1
-     - 188,005
+     - 194,991
      - 28,277
      - 0
-     - 342
-     - -41.2
+     - 398
+     - -100.1
    * - ``pst_l2slice``
      - 2
-     - 148,408
-     - 16,218
+     - 149,784
+     - 16,282
      - 48
      - 0
-     - 449.5
+     - 533.6
    * - ``pst_walk``
      - 1
-     - 131,203
-     - 21,784
+     - 130,958
+     - 21,767
      - 0
      - 0
-     - 675.6
+     - 599.4
    * - ``pst_xbar``
      - 1
      - 10,636
      - 1,773
      - 0
      - 0
-     - 821.7
+     - 698.2
    * - ``pst_adupd``
      - 1
-     - 9,422
+     - 9,705
      - 1,573
      - 0
      - 0
-     - 715.5
+     - 789.7
    * - ``pst_ras``
      - 1
-     - 7,269
+     - 7,022
      - 500
      - 0
      - 0
-     - 1,144.1
+     - 1,105.8
    * - ``pst_csr``
      - 1
      - 5,256
@@ -491,11 +489,11 @@ keep size and is flattened into ``pst_top``, so its logic counts as
      - 905.0
    * - ``pst_axi``
      - 1
-     - 3,206
+     - 3,254
      - 447
      - 0
      - 0
-     - 777.0
+     - 782.4
    * - ``(top level)``, with ``pst_sdn``
      - 1
      - 1,345
@@ -505,32 +503,35 @@ keep size and is flattened into ``pst_top``, so its logic counts as
      - 1,327.3
    * - Total
      -
-     - 888,742
-     - 117,045
+     - 898,047
+     - 117,092
      - 48
-     - 342
-     - -41.2
+     - 398
+     - -100.1
 
-The worst slack is -41.2 ps and the total negative slack is -10,786.9 ps
-over 121,116 timed endpoints. Every failing endpoint is in the S1WC lookup
-stage of ``pst_pwc``, and 22,471 endpoints of ``pst_pwc`` are under the
-222 ps margin. The worst path runs from ``u_pwc/u_s1wc/pwc_written_s1[46]``
-through the stale mask, the level pick and the lowest-entry select (to
-about 1,230 ps), the 64-way read of the selected entry (to about 1,550 ps)
-and the parity tree (to about 1,890 ps) into the clear of ``u_pwc/u_s1wc/valids[4]``, and the same
-select reaches the ``rsp_entry`` register. This is the stage that the Walk
-cache area section describes. ``syn/synth.sh pwc`` gave 226.7 ps on the RTL
-before the filled bit with the speed script, so part of the difference is
-the mapping.
+The worst slack is -100.1 ps and the total negative slack is -21,130.3 ps
+over 121,163 timed endpoints. Every failing endpoint is in ``pst_pwc``, and
+16,624 of its endpoints are under the 222 ps margin. The worst path runs
+from ``u_pwc/u_s1wc/pwc_written_s1[48]`` through the stale mask, the level
+pick and the lowest-entry select (to about 1,300 ps), the 64-way read of the
+selected entry and the parity tree (to about 1,960 ps) into the error count
+``u_pwc/pwc_ras_num``. The same select reaches the clear of the entry's valid
+bit and the ``rsp_entry`` register. This is the S1WC lookup stage that the
+Walk cache area section describes. An earlier run on the RTL before the
+walker control cleanup and the fill window gave -41.2 ps on the same stage,
+so the mapping of this stage moves by tens of picoseconds between runs.
+``syn/synth.sh pwc`` gave 226.7 ps on the RTL before the filled bit with the
+speed script.
 
-No path between units is under the 222 ps margin. The ten worst crossing
-endpoints all come from the shootdown broadcast descriptor in ``pst_sdn``
-(flattened into the top level) and end in the data flops of one NTLB entry
-of ``pst_pwc``.
-``worst_10_exact`` is ``yes``, so every other crossing endpoint has at least
-574.1 ps of slack, among them the L1 to crossbar, slice to crossbar notice,
-walker to walk cache and walker to AXI and update engine paths, except where
-a path from a block port hides one (see Port budgets).
+The L2 slice, with the fill-window join and the fill mark before the S2
+clear, has 533.6 ps of slack. No path between units is under the 222 ps
+margin. The ten worst crossing endpoints all come from the shootdown
+broadcast descriptor in ``pst_sdn`` (flattened into the top level) and end
+in the data flops of one NTLB entry of ``pst_pwc``. ``worst_10_exact`` is
+``yes``, so every other crossing endpoint has at least 541.3 ps of slack,
+among them the L1 to crossbar, slice to crossbar notice, walker to walk
+cache and walker to AXI and update engine paths, except where a path from a
+block port hides one (see Port budgets).
 
 .. list-table::
    :header-rows: 1
@@ -539,41 +540,40 @@ a path from a block port hides one (see Port budgets).
    * - Slack (ps)
      - Start (``(top level)``, ``pst_sdn``)
      - End (``u_pwc``)
-   * - 574.1
-     - ``u_sdn.bc_desc[2]``
+   * - 541.3
+     - ``u_sdn.bc_desc[3]``
      - ``u_pwc/u_ntlb/pwc_entry[31][92]``
-   * - 574.1
-     - ``u_sdn.bc_desc[2]``
+   * - 541.3
+     - ``u_sdn.bc_desc[3]``
      - ``u_pwc/u_ntlb/pwc_entry[31][91]``
-   * - 574.1
-     - ``u_sdn.bc_desc[2]``
+   * - 541.3
+     - ``u_sdn.bc_desc[3]``
      - ``u_pwc/u_ntlb/pwc_entry[31][89]``
-   * - 574.1
-     - ``u_sdn.bc_desc[2]``
+   * - 541.3
+     - ``u_sdn.bc_desc[3]``
      - ``u_pwc/u_ntlb/pwc_entry[31][90]``
-   * - 574.1
-     - ``u_sdn.bc_desc[2]``
+   * - 541.3
+     - ``u_sdn.bc_desc[3]``
      - ``u_pwc/u_ntlb/pwc_entry[31][88]``
-   * - 574.1
-     - ``u_sdn.bc_desc[2]``
+   * - 541.3
+     - ``u_sdn.bc_desc[3]``
      - ``u_pwc/u_ntlb/pwc_entry[31][87]``
-   * - 574.1
-     - ``u_sdn.bc_desc[2]``
+   * - 541.3
+     - ``u_sdn.bc_desc[3]``
      - ``u_pwc/u_ntlb/pwc_entry[31][86]``
-   * - 574.1
-     - ``u_sdn.bc_desc[2]``
+   * - 541.3
+     - ``u_sdn.bc_desc[3]``
      - ``u_pwc/u_ntlb/pwc_entry[31][85]``
-   * - 574.1
-     - ``u_sdn.bc_desc[2]``
+   * - 541.3
+     - ``u_sdn.bc_desc[3]``
      - ``u_pwc/u_ntlb/pwc_entry[31][84]``
-   * - 574.1
-     - ``u_sdn.bc_desc[2]``
+   * - 541.3
+     - ``u_sdn.bc_desc[3]``
      - ``u_pwc/u_ntlb/pwc_entry[31][83]``
 
-``make synth`` took 40 minutes 42 seconds on a machine shared with other
-builds. The synthesis step took 22 minutes 54 seconds at 1.37 GB peak, and
-the OpenSTA run about 19 minutes at 2.93 GB peak. The script exits with 2,
-because setup is not met.
+``make synth`` took 23 minutes 55 seconds at 2.94 GB peak on a machine
+shared with other builds, and exits with 2 because setup is not met. An
+earlier run took 40 minutes on a more heavily loaded machine.
 
 Full-size build
 ~~~~~~~~~~~~~~~
@@ -1036,8 +1036,8 @@ Known issues
 * The full-size synthesis did not finish (see Full-size build), so the
   full-size cell counts, timing and paths between units are not measured.
   It has not been run with the area script.
-* In the two-core build ``pst_pwc`` fails setup by 41.2 ps (total negative
-  slack -10,786.9 ps) in the S1WC lookup stage with the area script of
+* In the two-core build ``pst_pwc`` fails setup by 100.1 ps (total negative
+  slack -21,130.3 ps) in the S1WC lookup stage with the area script of
   ``make synth`` (see Two-core build).
 * Only ``sdn``, ``axi`` and ``csr`` have a finished layout (see Layout
   results), and their hold slack at BC is 1.4 to 2.8 ps.
