@@ -8,8 +8,9 @@ feature and known weakness, with its reason.
 Check results
 -------------
 
-The figures below are from one run of ``.ci/run`` on a clean clone with an
-empty HOME unless the row names another command.
+The figures below are from one run of ``.ci/run`` on a clean clone of this
+tree with an empty HOME, held to two cores, unless the row names another
+command. The commits after that run change documents only.
 
 .. list-table::
    :header-rows: 1
@@ -22,43 +23,43 @@ empty HOME unless the row names another command.
      - clean (waivers with reasons)
      - ``make lint``
    * - tests
-     - 161 tests, all pass; ``dv/known_failures.txt`` is empty
+     - 168 tests, all pass; ``dv/known_failures.txt`` is empty
      - ``make test``
    * - elaboration, both builds
-     - no latch, loop, undriven or multiply driven net, and no register without asynchronous reset outside ``rtl/reset_waivers.txt``
+     - no latch, loop, undriven or multiply driven net; 192 registers without asynchronous reset, each waived with its reason in ``rtl/reset_waivers.txt``, none holding control state
      - ``make elab``
    * - proofs
-     - ``formal/sdn`` (shootdown, abc pdr), ``formal/nostale`` (no stale fill, abc pdr), ``formal/walk`` (exactly-once return, bounded at depth 23), ``formal/xbar`` (delivery, credits, fairness, return order and records, unbounded) and ``formal/mshr`` (ownership unbounded, single answers bounded at 30 and 24 cycles) pass
+     - ``formal/sdn`` (shootdown, abc pdr), ``formal/nostale`` (no stale fill, abc pdr), ``formal/xbar`` (delivery, credits, fairness, return order and records, unbounded), ``formal/walk`` and ``formal/walk`` two-slice (no result without a request and at most one result, unbounded; answer bound to depth 60) and ``formal/mshr`` (ownership, single answers and own page unbounded; phase limits to depth 20) pass
      - ``make formal``
    * - line, branch and expression coverage of the RTL
-     - 99.7 % lines, 99.0 % branches, 98.3 % expressions (every file above 90 %, the least ``pst_walk_ctl.v`` with 94.7 %), 65 of 65 cover points hit
+     - 99.7 % lines, 99.2 % branches, 98.6 % expressions (every file above 90 %; the least lines 98.8 % and branches 96.0 % in ``pst_l2slice.v``, the least expressions 94.9 % in ``pst_ras.v``), 65 of 65 cover points hit
      - ``make coverage``
-   * - mutation table, 30 deliberate test bugs
-     - 28 killed, row 16 proved equivalent by ``dv/eqy/row16.eqy`` and row 28 by ``dv/eqy/row28.sby``
+   * - mutation table in CI, rows 1 to 30 and 68 to 76 (deliberate test bugs)
+     - 37 killed, row 16 proved equivalent by ``dv/eqy/row16.eqy`` and row 28 by ``dv/eqy/row28.sby``; rows 68 to 70 and 74 to 76 are killed by the walker and MSHR proofs
      - ``make mutants``
-   * - CI wall time, eight cores
-     - 27.6 minutes (1,653 s), 202.8 processor-minutes: test 1,498 s (123.8), mutants 1,653 s (67.5), formal 501 s (7.5), elab 279 s (3.2), lint 77 s (0.7), coverage 9 s
-     - ``.ci/run``
+   * - whole mutation table, 76 rows
+     - rows 31 to 67, run row by row while they were placed: all killed but row 57 (proved equivalent by ``dv/eqy/row57.eqy``) and row 48 (waived); the whole table has not been run as one ``make mutants-all``
+     - ``make mutants-all`` (outside CI)
    * - CI wall time, two cores
-     - not measured for this tree; at the 202.8 processor-minutes above it is estimated at about 100 minutes (an earlier tree's whole two-core run took 72.7 minutes for 144.5 processor-minutes)
+     - 47.5 minutes (2,851 s) and 94.8 processor-minutes on ``taskset -c 0,1`` with ``nproc`` 2: test 2,847 s (43.5), formal 1,965 s (11.5), mutants 1,691 s (37.3), elab 793 s (1.8), lint 395 s (0.6), coverage 3 s (0.1); other processes were kept off those two cores
      - ``.ci/run``
+   * - slow-corner timing of the two-core build, unplaced
+     - 898,047 cells; fails setup by 100.1 ps (TNS -21,130.3 ps, 398 endpoints, all in ``pst_pwc``); no path between units under the 222 ps margin (worst 541.3 ps)
+     - ``make synth`` (outside CI), see ``doc/synthesis.rst``
    * - slow-corner timing, unplaced, every unit at layout size
-     - every unit meets the 222 ps margin; the least is ``pst_pwc`` with 226.7 ps
+     - every unit met the 222 ps margin on earlier RTL; the least was ``pst_pwc`` with 226.7 ps. Not rerun on this tree
      - ``syn/synth.sh <unit>``, see ``doc/synthesis.rst``
    * - layout, unit by unit at reduced sizes
      - ``sdn``, ``axi``, ``csr``, ``xbar``, ``ras``, ``adupd``, ``pwc`` and ``itlb`` pass at both corners (README table); ``walk`` did not finish, ``l1tlb`` and ``l2slice`` have no layout
      - ``syn/pnr.sh <unit>`` (``make pnr``)
    * - reset of the netlist from X in Icarus
-     - passes, 2,665 checks on the two-core netlist (645,170 cells), and fails on a copy with one flop's reset removed
+     - passed on an earlier tree's two-core netlist (645,170 cells), 2,665 checks, and failed on a copy with one flop's reset removed; not rerun on this tree
      - ``make netlist-reset`` (outside CI)
    * - two-core smoke test on the netlist
-     - passes, with the same summary as on the RTL; the C++ compile was run by hand with the script's command
+     - passed on an earlier tree's netlist, with the C++ compile run by hand with the script's command; not rerun on this tree
      - ``make netlist-test`` (outside CI)
-   * - registers without asynchronous reset
-     - 192 registers, each waived with its reason in ``rtl/reset_waivers.txt``; none holds control state
-     - ``make elab``
    * - protocol models
-     - the slice configurations of the fill-slot change give their expected result; the whole set was not rerun
+     - 21 of 22 configurations give their expected result; ``slice_rtl`` runs past its 300 s limit (``doc/models.rst``)
      - ``make model`` (outside CI)
 
 Known issues

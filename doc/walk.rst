@@ -595,7 +595,7 @@ random order with a fixed 60-cycle memory latency.
      - Measured by
    * - Nested walks per 100 cycles, warm walk caches, 60-cycle memory
      - 4
-     - 5.32
+     - 5.30
      - ``make test`` (``walk_perf``)
 
 In ``walk_perf`` the tables are built with every A, D and AF bit already

@@ -115,7 +115,7 @@ cores, 4 slices, 8 walkers).
 | hits per fetch port per cycle during those walks (lowest port) | 1 | 1.000 | `top_perf_walk` |
 | single-page invalidation, every lookup port busy, walks in flight | 48 cycles | 9 cycles | `top_perf_inv` |
 | eight INVLPGs issued in one cycle | 48 cycles | 16 cycles | `top_perf_inv` |
-| nested walks per 100 cycles, walker alone | 4 | 5.32 | `walk_perf` |
+| nested walks per 100 cycles, walker alone | 4 | 5.30 | `walk_perf` |
 | worst lookup answer time, every port missing on faulting and slow pages | the bound of the specification | 39,160 cycles (bound 12,299,893) | `top_bound_stress` |
 | the same with a walk limit of 2,000 cycles | the bound of the specification | 9,566 cycles | `top_bound_stress_b` |
 | answers of the full-size random test, per run of about 85,000 cycles | none | 18,313 to 37,268 | `top_random`, `_b`, `_c`, `_d` |
