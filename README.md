@@ -127,6 +127,12 @@ walks issue no updates. With those bits clear, so that walks issue hardware
 updates, `top_perf_walk` measures 1.72 walks per 100 cycles. That is not the
 target's condition.
 
+`.ci/run` on a clean clone with an empty HOME, held to two cores
+(`taskset -c 0,1`), passes in 47.5 minutes and 94.8 processor-minutes
+(test 2,847 s, formal 1,965 s, mutants 1,691 s, elab 793 s, lint 395 s,
+coverage 3 s, side by side). The known-issues page gives the other check
+results.
+
 Unit layouts, each a separate top at the parameters given, from
 `syn/config.mk` and `syn/constraint.sdc` (slack in ps, WC the slow corner,
 BC the fast corner, all routed with no DRC or antenna violation):
