@@ -888,7 +888,9 @@ The first check that failed is named for each killed row.
    * - 37
      - ``pst_walk_ctl.v``
      - ``walk_random_s1``
-     - Killed, wrong fault record at cycle 13 (2,989 errors)
+     - Left the table: its line (the S1WAIT answer compare) was removed with
+       the unreachable walker control logic. It was killed before, by a
+       wrong fault record at cycle 13
    * - 38
      - ``pst_walk_ctl.v``
      - ``walk_stale_timeout`` (new)
