@@ -10,7 +10,8 @@ Check results
 
 The figures below are from one run of ``.ci/run`` on a clean clone of this
 tree with an empty HOME, held to two cores, unless the row names another
-command. The commits after that run change documents only.
+command. The commits after that run change documents and take out
+mutation row 37, which CI does not run.
 
 .. list-table::
    :header-rows: 1
