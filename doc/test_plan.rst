@@ -839,11 +839,12 @@ SymbiYosys miter), or a waiver with its reason in
    * - Command
      - Rows
    * - ``make mutants``
-     - Rows 1 to 30, in CI (``MUTANTS_CI_ROWS`` in the ``Makefile``)
+     - Rows 1 to 30 and the proof rows 68 to 76, in CI (``MUTANTS_CI_ROWS``
+       in the ``Makefile``)
    * - ``make mutants-all``
      - The whole table, outside CI
 
-You can also run chosen rows with ``scripts/mutants.py run --rows 31-73``,
+You can also run chosen rows with ``scripts/mutants.py run --rows 31-67``,
 and select further with ``--origin placed``, ``--unit l2slice`` and
 ``--jobs``. Each run writes ``build/mutants/results.tsv`` with the status and
 the processor seconds of every row and baseline, and prints the total.
@@ -1068,10 +1069,11 @@ row or baseline.
 The whole table therefore costs at most 41.9 processor-minutes, less where the
 two halves share a baseline (``make mutants-all`` was not timed as one run).
 The placed rows cost 1 to 33 processor-seconds each, apart from rows 49 and
-51 (130 seconds each) and row 57 (152 seconds with its proof). CI runs only
-rows 1 to 30, because every placed row adds processor time to ``make ci``,
-whose two-core time is already estimated at about 100 minutes (see the Known
-issues page).
+51 (130 seconds each) and row 57 (152 seconds with its proof). CI runs rows
+1 to 30 and the proof rows 68 to 76, which cost a few processor-seconds to
+half a minute each. In the two-core CI run of this tree ``make mutants``
+took 37.2 processor-minutes, and rows 31 to 67 took 19.5 on their own (see
+the Known issues page).
 
 Answer time, stalled memory and error counts
 --------------------------------------------
