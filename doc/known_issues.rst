@@ -106,11 +106,12 @@ Timing, synthesis and layout
 - The ITLB's slack moved between synthesis runs of nearly the same RTL
   (428.8 ps and 504.6 ps). The cause was not investigated.
 - Unit timing is on unplaced netlists, without wire delay or buffering.
-- ``walk`` has no finished layout (miss after two attempts). At
-  ``NUM_WALKERS=2`` it reached global routing with 40,318 cells, 161.4 ps of
-  setup and 5.1 ps of hold slack and no violation; detailed routing was
-  stopped once for lack of memory while two other units routed and once for
-  time.
+- ``walk`` has no finished layout. At ``NUM_WALKERS=2`` on this tree it
+  reached detailed routing with 40,900 cells and 235.3 ps of setup and 5.0 ps
+  of hold slack after global routing, at about 12 GB, and was stopped for
+  time in the second routing iteration (8,109 violations left after the
+  first). Two earlier attempts on older RTL were stopped in detailed routing,
+  once for lack of memory and once for time.
 - ``l1tlb`` (the DTLB at 8 entries with both data ports, about 57,000 cells)
   and ``l2slice`` have not been laid out, because each needs the machine to
   itself for its route. The reduced slice (54,957 cells) stays above the

@@ -892,11 +892,12 @@ The other units have no finished layout:
    * - Unit
      - State
    * - ``walk``
-     - 40,318 cells and 5,312.8 um2 after global routing, with 161.4 ps of
-       setup and 5.1 ps of hold slack there at the worst corner and no
-       violation. Detailed routing was stopped twice: once for lack of memory
-       while two other units routed, and once for time after it had been
-       started again from the global route.
+     - 40,900 cells after global routing on this tree, with 235.3 ps of setup
+       and 5.0 ps of hold slack there and no violation. Detailed routing was
+       stopped for time in its second iteration, at about 12 GB, with 8,109
+       violations left after the first. Two earlier attempts on older RTL
+       (40,318 cells) were stopped in detailed routing, once for lack of
+       memory while two other units routed and once for time.
    * - ``l1tlb``, ``l2slice``
      - not run. ``l1tlb`` is now the DTLB with both data ports at eight
        entries.
