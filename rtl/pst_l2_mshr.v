@@ -44,6 +44,7 @@ module pst_l2_mshr (
   // The shared coverage functions leave some descriptor fields unused
   /* verilator lint_off UNUSEDSIGNAL */
   `include "pst_inv_match.vh"
+  `include "pst_access.vh"
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam MS_W = $clog2(NUM_MSHRS);
@@ -145,21 +146,13 @@ module pst_l2_mshr (
   wire [MQ_ID_W-1:0] s3_mqid = s3_mreq[MREQ_MQID_LSB+:MQ_ID_W];
   wire [TLB_ID_W-1:0] s3_src = s3_req[SREQ_SRC_LSB+:TLB_ID_W];
 
-  // Permission check of a held translation, as S2 checks a hit
+  // Permission check of a held translation
   function automatic rec_allows;
     input [RREC_W-1:0] rec;
     input [ACC_W-1:0] acc;
     input user;
-    reg [PERM_W-1:0] perm;
-    reg acc_ok;
     begin
-      perm = rec[RREC_PERM_LSB+:PERM_W];
-      case (acc)
-        ACC_FETCH: acc_ok = perm[PERM_X];
-        ACC_STORE: acc_ok = perm[PERM_W_BIT] && rec[RREC_DIRTY_LSB];
-        default:   acc_ok = perm[PERM_R];
-      endcase
-      rec_allows = acc_ok && (!user || perm[PERM_U]);
+      rec_allows = perm_ok(acc, user, rec[RREC_PERM_LSB+:PERM_W], rec[RREC_DIRTY_LSB]);
     end
   endfunction
 
@@ -202,6 +195,7 @@ module pst_l2_mshr (
     integer m;
     integer w;
     reg key_eq;
+    reg key_allows;
 
     ms_match_any = 1'b0;
     ms_match_idx = {MS_W{1'b0}};
@@ -212,15 +206,13 @@ module pst_l2_mshr (
     ms_key_wait = 1'b0;
     for (m = NUM_MSHRS - 1; m >= 0; m = m - 1) begin
       key_eq = ms_valid_q[m] && ms_ctx_q[m] == s3_ctx && ms_vpn_q[m] == s3_vpn;
-      if (key_eq && (ms_open_q[m] || (ms_join_ok[m] && rec_allows(
-              ms_rec_q[m], s3_acc, s3_user
-          )))) begin
+      key_allows = key_eq && ms_window[m] && rec_allows(ms_rec_q[m], s3_acc, s3_user);
+      if ((key_eq && ms_open_q[m]) || (key_allows && ms_join_ok[m])) begin
         ms_match_any = 1'b1;
         ms_match_idx = m[MS_W-1:0];
       end
       if (key_eq && ms_writer[m]) ms_key_any_writer = 1'b1;
-      if (key_eq && ms_window[m] && !ms_join_ok[m] && rec_allows(ms_rec_q[m], s3_acc, s3_user))
-        ms_key_wait = 1'b1;
+      if (key_allows && !ms_join_ok[m]) ms_key_wait = 1'b1;
       if (!ms_valid_q[m]) begin
         ms_free_any = 1'b1;
         ms_free_idx = m[MS_W-1:0];

@@ -42,3 +42,4 @@ setundef -anyseq
 pst_mshr_formal.sv
 ../../rtl/include/pst_defs.vh
 ../../rtl/include/pst_inv_match.vh
+../../rtl/include/pst_access.vh
