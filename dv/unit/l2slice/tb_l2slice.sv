@@ -1581,12 +1581,6 @@ module tb_l2slice;
   // in that cycle, park and hit the written entry. A store that the load's
   // clean entry fails walks on its own. The page must never sit in two ways.
   task automatic test_window();
-    int walks_per_mshr = 6;
-    int forward_limit = 1 + 4;
-    int replay_limit = 1 + 12;
-    int ahead = SLICE_INQ_DEPTH + 3 + 4;
-    int generations = (ahead + 1 + 7) / 8;
-    int mshr_life;
     int answer_bound;
     int seen_before[3];
     int seen_after[3];
@@ -1690,8 +1684,7 @@ module tb_l2slice;
     end
 
     // Bound of the specification with the walk time of this run
-    mshr_life = walks_per_mshr * (max_walk + 16 * forward_limit) + 3 * 8 + 3;
-    answer_bound = (generations + 1) * mshr_life + (ahead + 1) * replay_limit + 12;
+    answer_bound = answer_bound_of_run();
     // A broadcast that holds the fill back also moves the epoch, so the
     // misses in the held part of the window must be refused, not joined
     if (refused == 0) fail("no second miss met a window closed to joins by the broadcast");
@@ -1706,12 +1699,16 @@ module tb_l2slice;
     p_ready = 70;
   endtask
 
-  // Build a bound of the specification from the walk time of this run
-  function automatic int window_bound();
+  // Build the MSHR life and the answer bound of the specification from the
+  // walk time of this run
+  function automatic int mshr_life_bound();
+    return 6 * (max_walk + 16 * (1 + 4)) + 3 * 8 + 3;
+  endfunction
+
+  function automatic int answer_bound_of_run();
     int ahead = SLICE_INQ_DEPTH + 3 + 4;
     int generations = (ahead + 1 + 7) / 8;
-    int mshr_life = 6 * (max_walk + 16 * (1 + 4)) + 3 * 8 + 3;
-    return (generations + 1) * mshr_life + (ahead + 1) * (1 + 12) + 12;
+    return (generations + 1) * mshr_life_bound() + (ahead + 1) * (1 + 12) + 12;
   endfunction
 
   // A broadcast that covers a page lands between the walk result and a fill
@@ -1817,8 +1814,8 @@ module tb_l2slice;
     $display("PERF l2slice_window_inv_old_window_lookups %0d", stale_window_s3);
     if (stale_window_s3 == 0) fail("no second miss reached S3 in a window holding an old record");
     $display("PERF l2slice_window_inv_max_answer_cycles %0d (bound %0d)", max_answer,
-             window_bound());
-    if (max_answer > window_bound()) fail("a miss was answered past the bound");
+             answer_bound_of_run());
+    if (max_answer > answer_bound_of_run()) fail("a miss was answered past the bound");
     walk_lat_min = 4;
     walk_lat_max = 40;
     p_ready = 70;
@@ -1931,12 +1928,8 @@ module tb_l2slice;
   // Steady miss traffic with every MSHR busy. The waits must stay within
   // the specification's bound, computed from the longest walk seen.
   task automatic test_starve();
-    int walks_per_mshr = 6;
     int forward_limit = 1 + 4;
     int replay_limit = 1 + 12;
-    int ahead = SLICE_INQ_DEPTH + 3 + 4;
-    int generations = (ahead + 1 + 7) / 8;
-    int mshr_life;
     int park_bound;
     int answer_bound;
     int full_cycles = 0;
@@ -1977,9 +1970,8 @@ module tb_l2slice;
     drain(20000);
 
     // Bound of the specification with the walk time of this run
-    mshr_life = walks_per_mshr * (max_walk + 16 * forward_limit) + 3 * 8 + 3;
-    park_bound = mshr_life + 16 * forward_limit + 4 * replay_limit;
-    answer_bound = (generations + 1) * mshr_life + (ahead + 1) * replay_limit + 12;
+    park_bound = mshr_life_bound() + 16 * forward_limit + 4 * replay_limit;
+    answer_bound = answer_bound_of_run();
     $display("PERF l2slice_starve_all_mshrs_busy_pct %0d", full_cycles * 100 / 30000);
     $display("PERF l2slice_starve_longest_walk_cycles %0d", max_walk);
     $display("PERF l2slice_starve_max_park_cycles %0d (bound %0d)", max_park, park_bound);
