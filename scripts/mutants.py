@@ -457,6 +457,17 @@ def charge(account, seconds):
         COST[account] = COST.get(account, 0.0) + seconds
 
 
+def run_logged(command, cwd, logfile, limit, account):
+    # Run a command into its log and charge its time; the text is None after a time-out
+    with open(logfile, "w") as handle:
+        code, seconds = measured(command, cwd, handle, limit)
+    charge(account, seconds)
+    if code is None:
+        return None, None
+    with open(logfile, errors="replace") as handle:
+        return code, handle.read()
+
+
 def verilator_build(work, test, objdir, logfile, account):
     with BUILD_SLOTS:
         if verilator_build_once(work, test, objdir, logfile, account):
@@ -502,13 +513,9 @@ def simulate(work, test, objdir, logfile, limit, account):
     command = [os.path.join(objdir, "sim"), "+verilator+rand+reset+2", "+verilator+seed+1"]
     if test["plusargs"] != "-":
         command += test["plusargs"].split(",")
-    with open(logfile, "w") as handle:
-        code, seconds = measured(command, work, handle, limit)
-    charge(account, seconds)
+    code, text = run_logged(command, work, logfile, limit, account)
     if code is None:
         return "timeout"
-    with open(logfile, errors="replace") as handle:
-        text = handle.read()
     passed = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text and "%Error" not in text
     return "passed" if passed else "failed"
 
@@ -593,13 +600,9 @@ def prove_equivalent(root, row, number, script, build, limit):
         command = ["eqy", "-f", name, "-d", "run"]
     shutil.copy(os.path.join(root, script), work)
     logfile = os.path.join(build, "proof_row%s.log" % row["id"])
-    with open(logfile, "w") as handle:
-        code, seconds = measured(command, work, handle, limit)
-    charge("proof:" + row["id"], seconds)
+    code, text = run_logged(command, work, logfile, limit, "proof:" + row["id"])
     if code is None:
         return "TIMEOUT", logfile
-    with open(logfile, errors="replace") as handle:
-        text = handle.read()
 
     # sby leaves a status file; eqy only prints its verdict
     status_file = os.path.join(work, "run", "status")
@@ -643,13 +646,9 @@ def run_proof(root, test, row, number, build, limit):
         command = ["sby", "-f", os.path.basename(test["script"])]
         if test["task"]:
             command.append(test["task"])
-        with open(logfile, "w") as handle:
-            code, seconds = measured(command, folder, handle, limit)
-        charge(account, seconds)
+        code, text = run_logged(command, folder, logfile, limit, account)
         if code is None:
             return "timeout"
-        with open(logfile, errors="replace") as handle:
-            text = handle.read()
         # A file with several tasks runs them all when none is named, and fails if any fails
         done = re.findall(r"DONE \((\w+)", text)
         if "FAIL" in done:
