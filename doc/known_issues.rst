@@ -10,8 +10,13 @@ Check results
 
 The figures below are from one run of ``.ci/run`` on a clean clone of this
 tree with an empty HOME, held to two cores, unless the row names another
-command. The commits after that run change documents and take out
-mutation row 37, which CI does not run.
+command. The commits after that run change documents, take out mutation
+row 37, which CI does not run, and make three changes of form: the MSHRs
+call the shared permission function, the slice tests share one bound
+function and the mutation script runs every test through one helper. After
+those, ``make test FILTER=l2s``, ``make lint``, ``make elab``, the MSHR
+proofs, mutation rows 16, 29, 69 and 74 and ``top2_l2_fill_window`` were run
+again and pass. ``.ci/run`` was not run again.
 
 .. list-table::
    :header-rows: 1
