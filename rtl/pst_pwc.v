@@ -458,6 +458,8 @@ module pst_pwc (
   reg pwc_ras_from_s1;
   reg [PN_W-1:0] pwc_s1_page_s2;
   reg [PN_W-1:0] pwc_s2_page_s2;
+  reg [PN_W-1:0] pwc_s1_page_s3;
+  reg [PN_W-1:0] pwc_s2_page_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -476,9 +478,11 @@ module pst_pwc (
   always @(posedge clk) begin
     pwc_s1_page_s2 <= pwc_s1_page_s1;
     pwc_s2_page_s2 <= pwc_s2_page_s1;
+    pwc_s1_page_s3 <= pwc_s1_page_s2;
+    pwc_s2_page_s3 <= pwc_s2_page_s2;
   end
 
-  wire [PN_W-1:0] pwc_ras_page = pwc_ras_from_s1 ? pwc_s1_page_s2 : pwc_s2_page_s2;
+  wire [PN_W-1:0] pwc_ras_page = pwc_ras_from_s1 ? pwc_s1_page_s3 : pwc_s2_page_s3;
 
   assign ras_valid = pwc_ras_valid;
   assign ras_event = {pwc_ras_page, {PAGE_SHIFT{1'b0}}, {CORE_W{1'b0}}, RAS_PWC_PARITY};

@@ -49,11 +49,18 @@ module pst_pwc_store (
   reg [LEVELS*ENTRIES-1:0] pwc_hit_s1;
   reg [ENTRIES-1:0] pwc_written_s1;
   reg [ENTRIES-1:0] pwc_cleared_s1;
-  reg pwc_rsp_hit_s2;
-  reg [ENTRY_W-1:0] pwc_rsp_entry_s2;
+  reg pwc_selected_s2;
+  reg [ENTRIES-1:0] pwc_sel_s2;
+  reg [ENTRY_W-1:0] pwc_copy_entry_s2;
+  reg pwc_copy_valid_s2;
+  reg pwc_copy_parity_s2;
+  reg pwc_copy_filled_s2;
+  reg pwc_rsp_hit_s3;
+  reg [ENTRY_W-1:0] pwc_rsp_entry_s3;
 
   integer lvl_idx;
-  integer sel_idx;
+  integer span_idx;
+  integer read_idx;
   integer victim_idx;
   integer vec_idx;
   integer data_idx;
@@ -96,41 +103,80 @@ module pst_pwc_store (
     end
   end
 
-  // Select the lowest hit entry of that level
-  reg [INDEX_W-1:0] pwc_sel_s1;
+  // Select the lowest hit entry of that level. The prefix OR is built in
+  // log2(ENTRIES) steps to keep the select off a 64-deep priority chain.
+  reg [ENTRIES-1:0] pwc_below_s1;
+  reg [ENTRIES-1:0] pwc_onehot_s1;
 
   always @* begin
-    pwc_sel_s1 = {INDEX_W{1'b0}};
-    for (sel_idx = ENTRIES - 1; sel_idx >= 0; sel_idx = sel_idx - 1) begin
-      if (pwc_level_vec_s1[sel_idx]) pwc_sel_s1 = sel_idx[INDEX_W-1:0];
+    pwc_below_s1 = pwc_level_vec_s1 << 1;
+    for (span_idx = 1; span_idx < ENTRIES; span_idx = span_idx * 2) begin
+      pwc_below_s1 = pwc_below_s1 | (pwc_below_s1 << span_idx);
+    end
+    pwc_onehot_s1 = pwc_level_vec_s1 & ~pwc_below_s1;
+  end
+
+  // Read the selected entry
+  reg [ENTRY_W-1:0] pwc_read_entry_s1;
+
+  always @* begin
+    pwc_read_entry_s1 = {ENTRY_W{1'b0}};
+    for (read_idx = 0; read_idx < ENTRIES; read_idx = read_idx + 1) begin
+      pwc_read_entry_s1 = pwc_read_entry_s1 | (pwc_entry[read_idx] & {ENTRY_W{pwc_onehot_s1[read_idx]}});
     end
   end
 
-  // Check parity of the selected entry. An entry not filled since reset has
-  // unknown parity, so it fails the check, and a valid bit that flips on there
-  // is caught as a parity error.
-  wire [ENTRY_W-1:0] pwc_sel_entry_s1 = pwc_entry[pwc_sel_s1];
-  wire pwc_sel_ok_s1 = pwc_filled[pwc_sel_s1] &&
-      (^{pwc_valid[pwc_sel_s1], pwc_sel_entry_s1}) == pwc_parity[pwc_sel_s1];
   wire pwc_select_s1 = pwc_lk_valid_s1 && pwc_any_s1;
-  wire pwc_hit_ok_s1 = pwc_select_s1 && pwc_sel_ok_s1;
-  wire pwc_perr_s1 = pwc_lk_valid_s1 && pwc_any_s1 && !pwc_sel_ok_s1;
 
+  // Register the selection and a copy of the entry
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pwc_rsp_hit_s2 <= 1'b0;
+      pwc_selected_s2 <= 1'b0;
+      pwc_sel_s2 <= {ENTRIES{1'b0}};
     end else begin
-      pwc_rsp_hit_s2 <= pwc_hit_ok_s1;
+      pwc_selected_s2 <= pwc_select_s1;
+      pwc_sel_s2 <= pwc_select_s1 ? pwc_onehot_s1 : {ENTRIES{1'b0}};
     end
   end
 
   always @(posedge clk) begin
-    if (pwc_hit_ok_s1) pwc_rsp_entry_s2 <= pwc_sel_entry_s1;
+    if (pwc_lk_valid_s1) begin
+      pwc_copy_entry_s2  <= pwc_read_entry_s1;
+      pwc_copy_valid_s2  <= |(pwc_valid & pwc_onehot_s1);
+      pwc_copy_parity_s2 <= |(pwc_parity & pwc_onehot_s1);
+      pwc_copy_filled_s2 <= |(pwc_filled & pwc_onehot_s1);
+    end
   end
 
-  assign rsp_hit = pwc_rsp_hit_s2;
-  assign rsp_entry = pwc_rsp_entry_s2;
-  assign perr_valid = pwc_perr_s1;
+  // An entry written or cleared at the end of the select cycle answers a
+  // miss without a check. The copy no longer matches it, or its error was
+  // already reported.
+  wire pwc_gone_s2 = |(pwc_sel_s2 & pwc_stale_s1);
+  wire pwc_check_s2 = pwc_selected_s2 && !pwc_gone_s2;
+
+  // Check parity of the copy. An entry not filled since reset has unknown
+  // parity, so it fails the check, and a valid bit that flips on there is
+  // caught as a parity error.
+  wire pwc_copy_ok_s2 = pwc_copy_filled_s2 &&
+      (^{pwc_copy_valid_s2, pwc_copy_entry_s2}) == pwc_copy_parity_s2;
+  wire pwc_hit_ok_s2 = pwc_check_s2 && pwc_copy_ok_s2;
+  wire pwc_perr_s2 = pwc_check_s2 && !pwc_copy_ok_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwc_rsp_hit_s3 <= 1'b0;
+    end else begin
+      pwc_rsp_hit_s3 <= pwc_hit_ok_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pwc_hit_ok_s2) pwc_rsp_entry_s3 <= pwc_copy_entry_s2;
+  end
+
+  assign rsp_hit = pwc_rsp_hit_s3;
+  assign rsp_entry = pwc_rsp_entry_s3;
+  assign perr_valid = pwc_perr_s2;
 
   // Fold in the touches of the last cycle. The touches are registered
   // because the fill enable arrives late, after the duplicate check.
@@ -154,9 +200,9 @@ module pst_pwc_store (
     end
   end
 
-  // Collect fills, clears and touches. A selected entry is touched before its
-  // parity is known, to keep the parity tree off the replacement state. An
-  // entry that fails is cleared in the same cycle, so its bit does not matter.
+  // Collect fills, clears and touches. A selected entry is touched in the
+  // select cycle, before its parity is known. An entry that fails is cleared
+  // one cycle later, and a cleared entry is replaced first whatever its bit.
   reg [ENTRIES-1:0] pwc_fill_vec;
   reg [ENTRIES-1:0] pwc_clear_vec;
   reg [ENTRIES-1:0] pwc_touch_vec;
@@ -168,8 +214,8 @@ module pst_pwc_store (
     for (vec_idx = 0; vec_idx < ENTRIES; vec_idx = vec_idx + 1) begin
       pwc_fill_vec[vec_idx] = fill_valid && (pwc_victim == vec_idx[INDEX_W-1:0]);
       pwc_clear_vec[vec_idx] = pwc_valid[vec_idx] && !pwc_fill_vec[vec_idx] &&
-          (inv_clear[vec_idx] || (pwc_perr_s1 && pwc_sel_s1 == vec_idx[INDEX_W-1:0]));
-      pwc_touch_vec[vec_idx] = pwc_fill_vec[vec_idx] || (pwc_select_s1 && pwc_sel_s1 == vec_idx[INDEX_W-1:0]);
+          (inv_clear[vec_idx] || (pwc_perr_s2 && pwc_sel_s2[vec_idx]));
+      pwc_touch_vec[vec_idx] = pwc_fill_vec[vec_idx] || (pwc_select_s1 && pwc_onehot_s1[vec_idx]);
     end
   end
 

@@ -52,6 +52,12 @@ module pst_pwc_sva (
       s2_lk_valid, PWC_LAT
   ));
 
+  // Parity events only PWC_LAT cycles after a lookup
+  a_ras_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) ras_valid |-> $past(
+      s1_lk_valid || s2_lk_valid, PWC_LAT
+  ));
+
   // One acknowledgment per batch, after its last descriptor
   a_ack_after_last :
   assert property (@(posedge clk) disable iff (!rst_n) inv_ack |-> $past(

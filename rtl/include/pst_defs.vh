@@ -206,7 +206,7 @@ localparam [RAS_SRC_W-1:0] RAS_SRC_CSR = 3'd4;
 localparam [RAS_SRC_W-1:0] RAS_SRC_SDN = 3'd5;
 
 // Walk-cache lookup latency, request cycle to response cycle
-localparam PWC_LAT = 2;
+localparam PWC_LAT = 3;
 
 // S1WC lookup response {s2perm, nx, user, write, s2blk, sig, table ipa, table pa, level, hit}
 localparam SIG_W = 32;

@@ -113,6 +113,7 @@ module tb_pwc;
   int unsigned n_s1_hit, n_s1_miss, n_s2w_hit, n_nt_hit, n_s2_miss;
   int unsigned n_fill_dup, n_fill_ok, n_fill_drop, n_inv, n_batches, n_cleared, n_perr;
   int unsigned n_perr_multi;
+  int unsigned n_race, n_race_hit;
 
   task automatic fail(input string msg);
     $display("TEST FAILED: %s (cycle %0d)", msg, cycle);
@@ -323,7 +324,8 @@ module tb_pwc;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Lookups in flight, checked two cycles after issue
+  // Lookups in flight, checked PWC_LAT cycles after issue. A directed lookup
+  // also names the exact answer of each structure.
   typedef struct {
     longint issued;
     bit s1;
@@ -334,17 +336,30 @@ module tb_pwc;
     bit expect_miss;
     logic [2:0] miss_mask;
     logic [2:0] lost_compare;
+    bit directed;
+    logic [2:0] want_hit;
+    logic [1:0] want_level;
   } lk_t;
   lk_t lk_q[$];
 
-  // Check one structure's answer
+  // Check one structure's answer. The store selects one entry of the deepest
+  // live level one cycle after issue, and answers a miss when that entry is
+  // cleared or rewritten at the end of that cycle. The reference does not know
+  // which of several such entries is selected, so it requires the miss when a
+  // descriptor in the cycle after issue clears all of them and allows it when
+  // it clears some. Fills never replace a live entry in the strict phases.
   task automatic check_answer(table_e tab, lk_t l, bit hit, logic [1:0] level, ent_t got);
     int sure_level;
     bit any_sure;
     bit found;
+    int n_deep;
+    int n_gone;
+    bit all_gone;
     any_sure = 0;
     sure_level = -1;
     found = 0;
+    n_deep = 0;
+    n_gone = 0;
     foreach (model[i]) begin
       ent_t e;
       e = model[i];
@@ -359,6 +374,19 @@ module tb_pwc;
         if (tab == T_NT && e.pa == got.pa && e.perm == got.perm && e.mt == got.mt) found = 1;
       end
     end
+
+    // Count the deepest live entries that a descriptor clears after the select
+    foreach (model[i]) begin
+      ent_t e;
+      e = model[i];
+      if (!key_match(e, tab, l.key, l.vmid, l.ipa)) continue;
+      if (!(e.filled < l.issued && e.killed > l.issued)) continue;
+      if (tab != T_NT && int'(e.level) != sure_level) continue;
+      n_deep++;
+      if (e.killed == l.issued + 1) n_gone++;
+    end
+    all_gone = any_sure && n_deep == n_gone;
+
     if (hit && l.miss_mask[tab])
       fail($sformatf("table %0d hit on an entry with a parity error", tab));
     if (hit && l.lost_compare[tab])
@@ -366,8 +394,32 @@ module tb_pwc;
     if (hit && !found) fail($sformatf("table %0d hit with data of no live entry", tab));
     if (hit && tab != T_NT && strict && int'(level) < sure_level)
       fail($sformatf("table %0d answered level %0d, deepest live is %0d", tab, level, sure_level));
-    if (!hit && any_sure && strict && !l.expect_miss && !l.lost_compare[tab] && count_check)
+    if (hit && all_gone && strict && count_check)
+      fail($sformatf("table %0d hit although its selected entry was cleared after the select", tab));
+    if (!hit && any_sure && strict && !l.expect_miss && !l.lost_compare[tab] && count_check &&
+        n_gone == 0)
       fail($sformatf("table %0d missed a live entry", tab));
+  endtask
+
+  // Compare a directed lookup with its exact answer
+  task automatic check_directed(lk_t l);
+    bit s1_hit;
+    bit s2wc_hit;
+    bit ntlb_hit;
+    s1_hit   = s1_rsp[S1R_HIT_LSB];
+    s2wc_hit = s2_rsp[S2R_WHIT_LSB];
+    ntlb_hit = s2_rsp[S2R_NHIT_LSB];
+    if (l.s1 && s1_hit != l.want_hit[T_S1])
+      fail($sformatf("directed S1WC answer hit %0d, expected %0d", s1_hit, l.want_hit[T_S1]));
+    if (l.s1 && s1_hit && s1_rsp[S1R_LEVEL_LSB+:2] != l.want_level)
+      fail($sformatf("directed S1WC answer level %0d, expected %0d", s1_rsp[S1R_LEVEL_LSB+:2],
+                     l.want_level));
+    if (l.s2 && s2wc_hit != l.want_hit[T_S2])
+      fail($sformatf("directed S2WC answer hit %0d, expected %0d", s2wc_hit, l.want_hit[T_S2]));
+    if (l.s2 && ntlb_hit != l.want_hit[T_NT])
+      fail($sformatf("directed NTLB answer hit %0d, expected %0d", ntlb_hit, l.want_hit[T_NT]));
+    n_race++;
+    if (s1_hit || s2wc_hit || ntlb_hit) n_race_hit++;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -495,6 +547,7 @@ module tb_pwc;
           if (s2_rsp[S2R_NHIT_LSB]) n_nt_hit++;
           if (!s2_rsp[S2R_WHIT_LSB] && !s2_rsp[S2R_NHIT_LSB]) n_s2_miss++;
         end
+        if (l.directed) check_directed(l);
       end
 
       // The model and the arrays must hold the same number of live entries
@@ -622,6 +675,7 @@ module tb_pwc;
         l.issued = next;
         l.expect_miss = 0;
         l.miss_mask = 3'b000;
+        l.directed = 0;
         l.s1 = ($urandom_range(99) < 70);
         l.s2 = ($urandom_range(99) < 70);
         k = random_entry(T_S1);
@@ -782,6 +836,7 @@ module tb_pwc;
     l.ipa = '0;
     l.expect_miss = 1;
     l.miss_mask = 3'b001 << tab;
+    l.directed = 0;
     case (tab)
       T_S1: begin
         word1 = u_dut.u_s1wc.pwc_entry[idx];
@@ -971,6 +1026,140 @@ module tb_pwc;
     probe_slot(tab, idx);
   endtask
 
+  // Issue a lookup and a descriptor offset cycles apart, the descriptor first
+  // when the offset is negative
+  task automatic issue_race(lk_t l, logic [INVD_W-1:0] d, int offset);
+    @(negedge clk);
+    if (offset < 0) begin
+      forced_bc = 1;
+      forced_bc_desc = d;
+      repeat (-offset) @(negedge clk);
+      forced_q.push_back(l);
+    end else begin
+      forced_q.push_back(l);
+      repeat (offset) @(negedge clk);
+      forced_bc = 1;
+      forced_bc_desc = d;
+    end
+    wait_quiet(8);
+    if (ack_due != 0) fail("no acknowledgment of a race descriptor");
+  endtask
+
+  function automatic lk_t directed_lookup();
+    lk_t l;
+    l.issued = 0;
+    l.s1 = 0;
+    l.key = '0;
+    l.s2 = 0;
+    l.vmid = '0;
+    l.ipa = '0;
+    l.expect_miss = 0;
+    l.miss_mask = 3'b000;
+    l.lost_compare = 3'b000;
+    l.directed = 1;
+    l.want_hit = 3'b000;
+    l.want_level = 2'd0;
+    return l;
+  endfunction
+
+  // Look up one entry of each structure while a by-VMID descriptor that
+  // covers all three is broadcast at the given offset from the lookup. Only
+  // a descriptor two or more cycles after the lookup leaves the hits.
+  task automatic race_all(int k, int offset);
+    ent_t e1;
+    ent_t e2;
+    ent_t e3;
+    lk_t l;
+    logic [S1F_W-1:0] word;
+    logic [INVD_W-1:0] d;
+    e1 = wild_entry(T_S1, 16'h6000 + 16'(k));
+    e2 = wild_entry(T_S2, e1.vmid);
+    e3 = wild_entry(T_NT, e1.vmid);
+    e3.page = e2.page;
+    direct_fill(e1);
+    direct_fill(e2);
+    direct_fill(e3);
+    word = pack_s1(e1);
+    l = directed_lookup();
+    l.s1 = 1;
+    l.key = word[S1K_W-1:0];
+    l.s2 = 1;
+    l.vmid = e2.vmid;
+    l.ipa = e2.page;
+    l.want_hit = (offset >= 2) ? 3'b111 : 3'b000;
+    l.want_level = 2'd2;
+    d = '0;
+    d[INVD_TYPE_LSB+:INV_TYPE_W] = INV_S2_VMID;
+    d[INVD_VMID_LSB+:VMID_W] = e1.vmid;
+    issue_race(l, d, offset);
+  endtask
+
+  // Look up an S1WC key held at levels 1 and 2 while a by-IPA descriptor that
+  // covers only the level-2 entry is broadcast at the given offset. A
+  // descriptor one cycle after the lookup clears the selected entry, so the
+  // answer is a miss and not the level-1 entry.
+  task automatic race_levels(int k, int offset);
+    ent_t e1;
+    ent_t e2;
+    lk_t l;
+    logic [S1F_W-1:0] word;
+    logic [INVD_W-1:0] d;
+    e2 = wild_entry(T_S1, 16'h6100 + 16'(k));
+    e2.s2blk = 0;
+    e1 = e2;
+    e1.level = 2'd1;
+    e1.pa = e2.pa ^ 36'h1;
+    e1.ipa = e2.ipa ^ 36'h100;
+    e1.sig = 32'd1 << ((pst_sig_index(e2.ipa) + 5'd1) % 32);
+    d = '0;
+    d[INVD_TYPE_LSB+:INV_TYPE_W] = INV_S2_IPA;
+    d[INVD_VMID_LSB+:VMID_W] = e2.vmid;
+    d[INVD_PAGE_LSB+:PN_W] = e2.ipa;
+    if (!covers(e2, d) || covers(e1, d)) fail("race descriptor covers the wrong levels");
+    direct_fill(e1);
+    direct_fill(e2);
+    word = pack_s1(e2);
+    l = directed_lookup();
+    l.s1 = 1;
+    l.key = word[S1K_W-1:0];
+    l.want_hit[T_S1] = (offset < 0 || offset >= 2);
+    l.want_level = (offset < 0) ? 2'd1 : 2'd2;
+    issue_race(l, d, offset);
+
+    // Remove the level-1 entry
+    d = '0;
+    d[INVD_TYPE_LSB+:INV_TYPE_W] = INV_S2_VMID;
+    d[INVD_VMID_LSB+:VMID_W] = e2.vmid;
+    direct_bc(d);
+  endtask
+
+  // Pulse reset between two clock edges while the copy of a corrupted entry
+  // waits for its check. No clock edge falls inside the pulse, so only the
+  // reset of the selection keeps the check from running after it.
+  task automatic reset_in_check();
+    ent_t e;
+    int idx;
+    logic [PN_W-1:0] page;
+    e = wild_entry(T_S1, 16'h5100);
+    direct_fill(e);
+    idx = find_slot(e);
+    if (idx < 0) fail("filled record not found in the array");
+    @(negedge clk);
+    flip_slot(T_S1, idx, 1);
+    forced_q.push_back(slot_lookup(T_S1, idx, page));
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    if (!u_dut.u_s1wc.pwc_selected_s2 || !u_dut.u_s1wc.pwc_sel_s2[idx])
+      fail("corrupted entry not waiting for its check at the reset pulse");
+    rst_n = 1'b0;
+    #2;
+    rst_n = 1'b1;
+    reset_models();
+    ras_expect = 0;
+    wait_quiet(8);
+    if (slot_valid(T_S1, idx)) fail("entry valid after reset");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   initial begin
@@ -994,6 +1183,16 @@ module tb_pwc;
     for (int k = 0; k < 6; k++) unfilled(table_e'(k % 3), k);
     count_check = 1;
 
+    // Descriptors from one cycle before to three cycles after a lookup
+    $display("tb_pwc: descriptor race phase");
+    for (int offset = -1; offset <= 3; offset++) begin
+      race_all(offset + 1, offset);
+      race_levels(offset + 1, offset);
+    end
+    if (n_race != 10 || n_race_hit != 5)
+      fail($sformatf("race answers checked %0d with %0d hits, expected 10 with 5", n_race,
+                     n_race_hit));
+
     // Strict phase, every live entry must be found
     $display("tb_pwc: strict phase");
     random_on = 1;
@@ -1005,21 +1204,44 @@ module tb_pwc;
     count_check = 0;
     wait_quiet(8);
     for (int k = 0; k < 24; k++) inject(table_e'(k % 3), k, (k % 4 == 3));
+    $display("tb_pwc: reset pulse in the check cycle");
+    reset_in_check();
     $display("tb_pwc: resurrection phase");
     for (int k = 0; k < 6; k++) resurrect(table_e'(k % 3), k);
     $display("tb_pwc: parity burst");
     parity_burst(16'h3000);
     strict = 0;
 
-    // Reset in mid-traffic, then the first lookup must miss
+    // Reset in mid-traffic while a corrupted entry is in the select cycle of
+    // its lookup. No event may follow, and the first lookup must miss.
     $display("tb_pwc: reset in mid-traffic");
-    random_on = 1;
-    wait_quiet(200);
-    @(negedge clk);
-    rst_n = 1'b0;
-    wait_quiet(3);
-    @(negedge clk);
-    rst_n = 1'b1;
+    begin
+      ent_t e;
+      int idx;
+      logic [PN_W-1:0] page;
+      e = wild_entry(T_S1, 16'h5000);
+      direct_fill(e);
+      idx = find_slot(e);
+      if (idx < 0) fail("filled record not found in the array");
+      @(negedge clk);
+      flip_slot(T_S1, idx, 1);
+      random_on = 1;
+      wait_quiet(200);
+      @(negedge clk);
+      forced_q.push_back(slot_lookup(T_S1, idx, page));
+      repeat (2) @(posedge clk);
+      @(negedge clk);
+      if (!u_dut.u_s1wc.pwc_lk_valid_s1 || !u_dut.u_s1wc.pwc_onehot_s1[idx])
+        fail("corrupted entry not in its select cycle at reset");
+      rst_n = 1'b0;
+      wait_quiet(3);
+      @(negedge clk);
+      rst_n = 1'b1;
+      repeat (8) begin
+        @(posedge clk);
+        if (ras_valid) fail("error event after reset");
+      end
+    end
     strict = 1;
     count_check = 1;
     while (cycle < 2 * phase_len) @(posedge clk);
