@@ -277,8 +277,9 @@ engine.
 
 A walk starts with an S1WC lookup for the deepest cached guest level. Each
 IPA is looked up in the NTLB, and an NTLB miss starts a stage-2 walk from the
-deepest S2WC level. Both lookups answer ``PWC_LAT`` (2) cycles after they are
-issued. The walk caches are flops with parity per entry. A hit with bad
+deepest S2WC level. Both lookups answer ``PWC_LAT`` (3) cycles after they are
+issued. The entry is selected in the second cycle and the parity of a copy of
+it is checked in the third. The walk caches are flops with parity per entry. A hit with bad
 parity is a miss, clears the entry and raises a RAS event.
 
 .. list-table::

@@ -113,11 +113,18 @@ answered by ``s1_rsp`` or ``s2_rsp`` in cycle ``u + PWC_LAT``. The S1WC
 answers with the deepest cached table pointer for the key. An entry of level
 ``L`` holds the descriptor read at level ``L``, so a walk that hits it goes
 on at level ``L+1``. The stage-2 lookup answers from the NTLB and the S2WC
-together. A parity error in a hit entry gives a miss and clears the entry. A
-descriptor broadcast in cycle ``t`` is in effect for every lookup issued in
-cycle ``t+1`` or later, and a lookup issued in cycle ``t`` itself answers a
-miss in a structure that the descriptor clears. Fills are written one per
-cycle per structure under the epoch rule below.
+together. ``PWC_LAT`` is 3. Each structure selects one entry in cycle
+``u+1``, the lowest hit entry of the deepest level that hit, and checks it in
+cycle ``u+2``. A parity error in the selected entry gives a miss and clears
+the entry. A descriptor broadcast in cycle ``t`` is in effect for every
+lookup issued in cycle ``t+1`` or later, and a lookup issued in cycle ``t``
+itself answers a miss in a structure that the descriptor clears. A lookup
+issued in cycle ``t-1`` answers a miss in a structure whose selected entry
+the descriptor clears, or a fill writes, at the end of cycle ``t``. A lookup
+issued in cycle ``t-2`` can still return an entry cleared at the end of
+``t``, in cycle ``t+1``, and the walker's stale marking in cycle ``t`` keeps
+that answer from a fill or a result. Fills are written one per cycle per
+structure under the epoch rule below.
 
 Walker to memory port
 ---------------------

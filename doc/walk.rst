@@ -257,8 +257,9 @@ port like any other. An expired context that is between two accesses first
 finishes its step in progress and at most three walk-cache lookups, each
 taking at most ``2 * NUM_WALKERS + PWC_LAT + 2`` cycles with its step. Its
 result therefore leaves within ``9 * NUM_WALKERS + 3 * PWC_LAT + 8`` cycles
-after the count reached the limit, which is inside the ``T_end`` of the
-specification (``8 * NUM_WALKERS + 32``) for up to 18 contexts. This holds
+after the count reached the limit. With ``PWC_LAT`` at 3 this is
+``9 * NUM_WALKERS + 17``, which is inside the ``T_end`` of the specification
+(``8 * NUM_WALKERS + 32``) for up to 15 contexts. This holds
 whether or not the memory port ever accepts the request, which covers a read
 held for want of a free AXI ID and a read or exclusive write held by
 ``ARREADY`` or ``AWREADY``.
@@ -580,7 +581,8 @@ Results
 -------
 
 Every test above passed in the last run of both walker builds
-(``scripts/run_tests.sh walk``). The ``walk_perf`` test builds a 64 MiB guest footprint of 4 KiB pages over a
+(``make test FILTER=walk``), with the three-cycle walk-cache lookup. The
+``walk_perf`` test builds a 64 MiB guest footprint of 4 KiB pages over a
 64 MiB guest-physical window with 4 KiB stage-2 pages placed at random,
 warms the walk caches with 1,500 walks and then measures 3,000 loads in
 random order with a fixed 60-cycle memory latency.
@@ -595,7 +597,7 @@ random order with a fixed 60-cycle memory latency.
      - Measured by
    * - Nested walks per 100 cycles, warm walk caches, 60-cycle memory
      - 4
-     - 5.30
+     - 5.24
      - ``make test`` (``walk_perf``)
 
 In ``walk_perf`` the tables are built with every A, D and AF bit already
@@ -603,7 +605,9 @@ set, so the walks make no updates. A walk that must set bits adds two memory
 round trips per exclusive pair and runs slower.
 
 The testbench was also run against planted bugs, each applied to a copy of
-one RTL file and never to the product. These are deliberate test bugs:
+one RTL file and never to the product. These are deliberate test bugs. They
+were run when the walk-cache lookup took two cycles and have not been run
+again since:
 
 .. list-table::
    :header-rows: 1
@@ -636,7 +640,10 @@ one RTL file and never to the product. These are deliberate test bugs:
 
 Synthesis of the walker alone at the layout build's size (``syn/synth.sh
 walk``, two slices and eight contexts) gives the figures below at the slow
-corner.
+corner. They were measured when the walk-cache lookup took two cycles. The
+third cycle adds eight flops to the walker's lookup pipelines (see the
+section Two-core build of the synthesis guide for the walker's figures on
+the current RTL).
 
 .. list-table::
    :header-rows: 1

@@ -43,17 +43,72 @@ hit at the same level are resolved to the lower index.
 Lookups
 -------
 
-A lookup issued in cycle ``u`` is answered in cycle ``u + 2``. In cycle
-``u`` every entry is compared with the key and the hits are registered, one
-vector per level. In cycle ``u + 1`` the deepest level with a hit is chosen,
-the lowest hit entry of that level is selected, and its parity is checked.
-The answer is registered at the end of that cycle. The stage-2 port looks
-up the S2WC and the NTLB together and answers both in one record.
+A lookup takes three cycles, so ``PWC_LAT`` is 3. For a lookup issued in
+cycle ``u`` the store works as follows:
 
-An entry that was overwritten by a fill or cleared at the end of cycle ``u``
-is masked out of the hits of a lookup issued in ``u``. Its data no longer
-belongs to the compared key, or its error has already been reported. A miss
-is always a correct answer, so the mask costs only a repeated walk step.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cycle
+     - Work
+   * - ``u`` (C0)
+     - Every entry is compared with the key, and the hits are registered,
+       one vector per level.
+   * - ``u + 1`` (C1)
+     - Hits of entries written or cleared at the end of ``u`` are masked.
+       The deepest level with a hit is chosen, the lowest hit entry of that
+       level is selected as a one-hot vector, and its record is read through
+       an AND-OR tree. The select, the ``pwc_selected_s2`` flag and a copy
+       of the record with its valid, parity and filled bits are registered.
+       The entry's not-recently-used bit is set.
+   * - ``u + 2`` (C2)
+     - If the selected entry was written or cleared at the end of ``u + 1``,
+       the lookup answers a miss without a check. Otherwise the parity and
+       filled bit of the copy are checked, and the answer is registered.
+   * - ``u + 3``
+     - The answer is seen on ``s1_rsp`` or ``s2_rsp``.
+
+The stage-2 port looks up the S2WC and the NTLB together and answers both in
+one record. Each structure applies the rules of this section on its own.
+
+A lookup therefore never returns an entry that was written or cleared at the
+end of ``u`` or ``u + 1``. An entry changed at the end of ``u`` is masked in
+C1, and a shallower level that hit can still answer. An entry changed at the
+end of ``u + 1`` is found only after the select, so the structure answers a
+miss even when a shallower level also hit. In both cases the data no longer
+belongs to the compared key, or the entry's error has already been reported.
+A miss is always a correct answer, so these rules cost at most a repeated
+walk step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Register of ``pst_pwc_store``
+     - Reset
+     - Contents
+   * - ``pwc_lk_valid_s1``, ``pwc_hit_s1``
+     - Yes
+     - Lookup valid and the hit vector of each level, for C1
+   * - ``pwc_written_s1``, ``pwc_cleared_s1``
+     - Yes
+     - Entries written or cleared at the end of the last cycle, read by the
+       mask in C1 and by the stale test in C2
+   * - ``pwc_selected_s2``, ``pwc_sel_s2``
+     - Yes
+     - An entry was selected, and the one-hot select, for C2
+   * - ``pwc_copy_entry_s2``, ``pwc_copy_valid_s2``,
+       ``pwc_copy_parity_s2``, ``pwc_copy_filled_s2``
+     - No
+     - Copy of the selected entry, for C2
+   * - ``pwc_rsp_hit_s3``, ``pwc_rsp_entry_s3``
+     - Hit only
+     - Answer
+
+The copy registers have no reset, because they are read only while
+``pwc_selected_s2`` is set. Reset clears that flag and the select, so a
+lookup in flight at a reset gives neither a hit nor an error event after it.
 
 Each entry has one key compare, which serves invalidation, lookups and the
 duplicate check of fills, in that order of priority. A descriptor takes the
@@ -102,6 +157,30 @@ cycle ``t`` is therefore in effect for every lookup issued in ``t + 1`` or
 later. ``inv_ack`` pulses in the cycle after ``bc_last``. Reserved descriptor
 types cover nothing here.
 
+A descriptor meets the lookups in flight as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Lookup issued in
+     - Answer of a structure whose selected entry the descriptor clears
+   * - ``t + 1`` or later
+     - Never sees the entry
+   * - ``t``
+     - Miss, if the descriptor takes the structure's compare
+   * - ``t - 1``
+     - Miss, by the stale test in C2
+   * - ``t - 2``
+     - The entry, in cycle ``t + 1``
+   * - ``t - 3``
+     - The entry, in cycle ``t``
+
+An answer from a cleared entry thus leaves at most one cycle after the
+clear. The walker marks stale, in cycle ``t``, every busy walk that can hit
+an entry the descriptor clears, so such an answer never ends in a fill or a
+result (see the Invalidations section of the walker guide).
+
 The VMID and tag ID compares of the S1WC, and the VMID and region compares
 of the S2WC and the NTLB, are the lookup compares with the descriptor's
 fields as the key (see Lookups).
@@ -110,11 +189,15 @@ Parity
 ------
 
 Every entry carries even parity over its valid bit and its stored record.
-The parity of the selected entry is checked on each lookup. A parity error
-turns the hit into a miss, clears the entry and raises a RAS event of class
-``RAS_PWC_PARITY``. Only the selected entry of each lookup is checked. An
-entry with a bad tag bit that no lookup selects stays until it is replaced
-or invalidated, and it can never produce a hit that passes the check.
+The parity of the selected entry is checked on each lookup, in C2, on the
+registered copy. A parity error turns the hit into a miss, clears the entry
+at the end of C2 unless a fill writes it in that cycle, and raises a RAS
+event of class ``RAS_PWC_PARITY`` in cycle ``u + 3``. Only the selected
+entry of each lookup is checked. An entry with a bad tag bit that no lookup
+selects stays until it is replaced or invalidated, and it can never produce
+a hit that passes the check. Lookups in consecutive cycles that select the
+same bad entry report one error, because the second finds the entry cleared
+at the end of its C1 and answers a miss without a check.
 
 A clear flips the entry's parity bit together with its valid bit. A valid bit
 that later turns back on by itself therefore gives a parity error on the
@@ -129,7 +212,9 @@ with ``ras_count`` equal to their number. Each structure checks one entry per
 lookup, so a cycle finds at most three errors, and every error is reported
 exactly once without a queue. The event carries core 0 and a lookup page
 shifted to a byte address: the VA page of the S1WC lookup when the S1WC found
-an error, else the IPA page of the stage-2 lookup.
+an error, else the IPA page of the stage-2 lookup. The lookup pages pass
+through three register stages (``pwc_s1_page_s3``, ``pwc_s2_page_s3``) to
+meet the event.
 
 Arrays
 ------
@@ -168,10 +253,22 @@ live when the lookup was issued, and a lookup issued with a descriptor that
 takes the structure must miss there. In the strict phases, the key universe is
 small enough that no entry is replaced, so a lookup must also hit whenever a
 live entry matches, at the deepest live level, and the reference and the
-arrays must hold the same number of live entries in every cycle. The
-reference drops a duplicate fill only in the cycles in which the store
-checks for one. A wide phase then fills past capacity to exercise
-replacement, with only the hit checks.
+arrays must hold the same number of live entries in every cycle. The one
+exception is a descriptor in the cycle after the lookup that clears live
+entries of that level. The reference does not know which of them the store
+selected, so it then accepts a miss, and it requires the miss when the
+descriptor clears all of them. The reference drops a duplicate fill only in
+the cycles in which the store checks for one. A wide phase then fills past
+capacity to exercise replacement, with only the hit checks.
+
+Before the strict phase, two directed cases broadcast a descriptor from one
+cycle before to three cycles after a lookup and check the exact answer. In
+the first, a by-VMID descriptor covers one entry of each structure, and all
+three must hit only when the descriptor comes two or three cycles after the
+lookup. In the second, an S1WC key is held at levels 1 and 2, and a by-IPA
+descriptor covers only the level-2 entry. The lookup must hit at level 1
+when the descriptor comes a cycle earlier, miss when it comes in the same or
+the next cycle, and hit at level 2 after that.
 
 Right after reset, the test writes a record whose parity bit agrees into two
 entries of each structure that were never filled, turns their valid bits on,
@@ -184,9 +281,18 @@ checks that each is caught the same way. Finally it corrupts four records of
 each structure, with the NTLB records at the IPAs of the S2WC records, and
 looks them up on four consecutive cycles, so that every lookup finds three
 errors. The errors reported must add up to exactly twelve, and at least four
-events must carry a count above 1. The test also resets the block in
-mid-traffic and fails unless enough hits of each structure, fills dropped by
-the epoch rule, fills dropped as duplicates and parity events occurred.
+events must carry a count above 1.
+
+Two cases reset the block while a lookup of a corrupted entry is in flight,
+and no error event may follow either reset. After the single-bit injections
+of the parity phase, reset is pulsed between two clock edges while the copy
+of the entry waits for its check, so only the reset of ``pwc_selected_s2``
+keeps the check from running. Later, reset is asserted in mid-traffic for
+three cycles while the lookup is in its select cycle. That case alone would
+not show a missing reset of ``pwc_selected_s2``, because the flag reloads
+from the reset ``pwc_lk_valid_s1`` at the first clock edge in reset. The test fails unless enough hits of each structure,
+fills dropped by the epoch rule, fills dropped as duplicates and parity
+events occurred.
 
 .. list-table::
    :header-rows: 1
@@ -200,11 +306,15 @@ the epoch rule, fills dropped as duplicates and parity events occurred.
      - 60,000 cycles, seed 3
 
 The checker ``dv/sva/pst_pwc_sva.sv`` is bound in this testbench. It checks
-that every hit answers a lookup issued two cycles before, that ``inv_ack``
+that every hit and every error event follows a lookup issued ``PWC_LAT``
+cycles before, that ``inv_ack``
 follows a last descriptor, that only parity events are raised, that
 ``ras_count`` is nonzero exactly when ``ras_valid`` is high, and that
 ``inv_ack`` and ``ras_valid`` are low in reset.
 
 The testbench does not check the replacement order. A replacement policy
 that always picks the same victim would still pass, because the checks of
-the wide phase accept any miss.
+the wide phase accept any miss. For the same reason no check requires the
+miss of a lookup whose selected entry a fill rewrites at the end of its
+select cycle. Such a fill needs a full structure, which only the wide phase
+reaches.
