@@ -415,10 +415,11 @@ Two-core build
 ``make synth`` synthesizes the layout build (``pst_top`` with
 ``NUM_CORES=2``, ``NUM_SLICES=2``, ``NUM_WALKERS=8``) as one design, maps it
 to ASAP7 with the area script and times it unplaced at the slow corner. The
-figures below are of this tree. Elaboration builds one module per kind of
-unit, so the two DTLBs, the two ITLBs and the two slices share their
-modules. ``pst_sdn`` falls under the keep size and is flattened into
-``pst_top``, so its logic counts as ``(top level)``.
+figures below are of the tree with the three-cycle walk-cache lookup
+(``PWC_LAT`` of 3). Elaboration builds one module per kind of unit, so the
+two DTLBs, the two ITLBs and the two slices share their modules.
+``pst_sdn`` falls under the keep size and is flattened into ``pst_top``, so
+its logic counts as ``(top level)``.
 
 .. list-table::
    :header-rows: 1
@@ -433,32 +434,32 @@ modules. ``pst_sdn`` falls under the keep size and is flattened into
      - Worst slack (ps)
    * - ``pst_l1tlb`` (DTLB, ITLB)
      - 4
-     - 385,096
+     - 383,806
      - 45,474
      - 0
      - 0
-     - 331.5 (DTLB), 828.0 (ITLB)
+     - 354.1 (DTLB), 826.7 (ITLB)
    * - ``pst_pwc``
      - 1
-     - 194,991
-     - 28,277
+     - 179,336
+     - 28,955
      - 0
-     - 398
-     - -100.1
+     - 0
+     - 230.0
    * - ``pst_l2slice``
      - 2
-     - 149,784
+     - 150,174
      - 16,282
      - 48
      - 0
-     - 533.6
+     - 489.6
    * - ``pst_walk``
      - 1
-     - 130,958
-     - 21,767
+     - 130,584
+     - 21,775
      - 0
      - 0
-     - 599.4
+     - 650.0
    * - ``pst_xbar``
      - 1
      - 10,636
@@ -472,7 +473,7 @@ modules. ``pst_sdn`` falls under the keep size and is flattened into
      - 1,573
      - 0
      - 0
-     - 789.7
+     - 827.6
    * - ``pst_ras``
      - 1
      - 7,022
@@ -493,7 +494,7 @@ modules. ``pst_sdn`` falls under the keep size and is flattened into
      - 447
      - 0
      - 0
-     - 782.4
+     - 829.1
    * - ``(top level)``, with ``pst_sdn``
      - 1
      - 1,345
@@ -503,35 +504,58 @@ modules. ``pst_sdn`` falls under the keep size and is flattened into
      - 1,327.3
    * - Total
      -
-     - 898,047
-     - 117,092
+     - 881,118
+     - 117,778
      - 48
-     - 398
-     - -100.1
+     - 0
+     - 230.0
 
-The worst slack is -100.1 ps and the total negative slack is -21,130.3 ps
-over 121,163 timed endpoints. Every failing endpoint is in ``pst_pwc``, and
-16,624 of its endpoints are under the 222 ps margin. The worst path runs
-from ``u_pwc/u_s1wc/pwc_written_s1[48]`` through the stale mask, the level
-pick and the lowest-entry select (to about 1,300 ps), the 64-way read of the
-selected entry and the parity tree (to about 1,960 ps) into the error count
-``u_pwc/pwc_ras_num``. The same select reaches the clear of the entry's valid
-bit and the ``rsp_entry`` register. This is the S1WC lookup stage that the
-Walk cache area section describes. An earlier run on the RTL before the
-walker control cleanup and the fill window gave -41.2 ps on the same stage,
-so the mapping of this stage moves by tens of picoseconds between runs.
-``syn/synth.sh pwc`` gave 226.7 ps on the RTL before the filled bit with the
-speed script.
+Setup is met. The worst slack is 230.0 ps, the total negative slack is 0 and
+no endpoint of the 121,849 timed is under the 222 ps margin. The worst path
+is in the S1WC replacement logic of ``pst_pwc``: from
+``u_pwc/u_s1wc/pwc_touched[63]`` through the fold of the touches into the
+not-recently-used bits, the victim choice over 64 entries and the fill
+enable, to the data flops of entry 1 (arrival 1,918.6 ps). It meets the
+margin by 8.0 ps. The three-cycle lookup did not change this logic.
 
-The L2 slice, with the fill-window join and the fill mark before the S2
-clear, has 533.6 ps of slack. No path between units is under the 222 ps
-margin. The ten worst crossing endpoints all come from the shootdown
-broadcast descriptor in ``pst_sdn`` (flattened into the top level) and end
-in the data flops of one NTLB entry of ``pst_pwc``. ``worst_10_exact`` is
-``yes``, so every other crossing endpoint has at least 541.3 ps of slack,
-among them the L1 to crossbar, slice to crossbar notice, walker to walk
-cache and walker to AXI and update engine paths, except where a path from a
-block port hides one (see Port budgets).
+The lookup stages that failed setup by 100.1 ps when the lookup took two
+cycles now have room. The slacks below are the worst endpoint of each
+register over the three stores. They were read from the netlist of this
+``make synth`` run with OpenSTA's ``report_checks``, started by hand with the
+libraries, SDC and reset exception of ``syn/sta.sh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Register
+     - Written in
+     - Slack (ps)
+   * - ``pwc_copy_entry_s2``
+     - C1 (worst path from the stale mask through the level pick, select
+       and read)
+     - 628.4
+   * - ``pwc_sel_s2``
+     - C1
+     - 841.4
+   * - ``pwc_touched``
+     - C1 and fills
+     - 299.0
+   * - ``pwc_parity``
+     - Fills and clears
+     - 266.1
+   * - ``u_pwc/pwc_ras_num``
+     - C2
+     - 1,394.7
+
+No path between units is under the 222 ps margin. The ten worst crossing
+endpoints all come from the shootdown broadcast descriptor in ``pst_sdn``
+(flattened into the top level) and end in the data flops of one NTLB entry
+of ``pst_pwc``. ``worst_10_exact`` is ``yes``, so every other crossing
+endpoint has at least 556.2 ps of slack, among them the L1 to crossbar,
+slice to crossbar notice, walker to walk cache and walker to AXI and update
+engine paths, except where a path from a block port hides one (see Port
+budgets).
 
 .. list-table::
    :header-rows: 1
@@ -540,40 +564,39 @@ block port hides one (see Port budgets).
    * - Slack (ps)
      - Start (``(top level)``, ``pst_sdn``)
      - End (``u_pwc``)
-   * - 541.3
+   * - 555.0
      - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[31][92]``
-   * - 541.3
+     - ``u_pwc/u_ntlb/pwc_entry[0][98]``
+   * - 555.0
      - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[31][91]``
-   * - 541.3
+     - ``u_pwc/u_ntlb/pwc_entry[0][97]``
+   * - 555.0
      - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[31][89]``
-   * - 541.3
+     - ``u_pwc/u_ntlb/pwc_entry[0][96]``
+   * - 555.8
      - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[31][90]``
-   * - 541.3
+     - ``u_pwc/u_ntlb/pwc_entry[0][574]``
+   * - 555.8
      - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[31][88]``
-   * - 541.3
+     - ``u_pwc/u_ntlb/pwc_entry[0][573]``
+   * - 555.8
      - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[31][87]``
-   * - 541.3
+     - ``u_pwc/u_ntlb/pwc_entry[0][572]``
+   * - 555.8
      - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[31][86]``
-   * - 541.3
+     - ``u_pwc/u_ntlb/pwc_entry[0][571]``
+   * - 555.8
      - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[31][85]``
-   * - 541.3
+     - ``u_pwc/u_ntlb/pwc_entry[0][569]``
+   * - 555.8
      - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[31][84]``
-   * - 541.3
+     - ``u_pwc/u_ntlb/pwc_entry[0][570]``
+   * - 556.2
      - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[31][83]``
+     - ``u_pwc/u_ntlb/pwc_entry[0][568]``
 
-``make synth`` took 23 minutes 55 seconds at 2.94 GB peak on a machine
-shared with other builds, and exits with 2 because setup is not met. An
-earlier run took 40 minutes on a more heavily loaded machine.
+``make synth`` took 36 minutes 11 seconds at 2.93 GB peak on a machine
+shared with other builds, and exits with 0.
 
 Full-size build
 ~~~~~~~~~~~~~~~
