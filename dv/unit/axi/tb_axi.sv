@@ -277,8 +277,12 @@ module tb_axi;
   bit issuing;
   int unsigned errors;
 
+  // Report a failure. The run ends only after the current time step, so later
+  // checks in that step still report here, and only the first gives the verdict.
   task automatic fail(input string msg);
-    $display("TEST FAILED: %s (cycle %0d)", msg, cycle);
+    if (errors == 0) $display("TEST FAILED: %s (cycle %0d)", msg, cycle);
+    else $display("tb_axi: further failure: %s (cycle %0d)", msg, cycle);
+    errors++;
     $finish;
   endtask
 
@@ -913,7 +917,7 @@ module tb_axi;
     if (u_mem.protocol_errors != 0 || store.errors != 0)
       fail($sformatf("%0d AXI protocol errors, %0d memory errors, first: %s",
                      u_mem.protocol_errors, store.errors, store.first_error));
-    $display("TEST PASSED");
+    if (errors == 0) $display("TEST PASSED");
     $finish;
   end
 
@@ -922,8 +926,7 @@ module tb_axi;
     int unsigned limit;
     limit = 400000;
     repeat (limit) @(posedge clk);
-    $display("TEST FAILED: watchdog after %0d cycles", limit);
-    $finish;
+    fail($sformatf("watchdog after %0d cycles", limit));
   end
 
 endmodule
