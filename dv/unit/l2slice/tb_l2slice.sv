@@ -12,6 +12,12 @@ module tb_l2slice;
   localparam MAX_CYCLES = 200000;
   localparam REQ_TIMEOUT = 20000;
 
+  // Slice sizes, with the bench as a one-slice build
+  localparam NUM_SLICES = 1;
+  localparam NUM_MSHRS = 8;
+  localparam NUM_WAITERS = 16;
+  localparam NUM_REPLAYS = 4;
+
   reg clk = 1'b0;
   reg rst_n = 1'b0;
 
@@ -53,7 +59,10 @@ module tb_l2slice;
   localparam bit [SLICE_ID_W-1:0] TB_SLICE = 2;
 
   pst_l2slice #(
-      .NUM_CORES(8)
+      .NUM_CORES(8),
+      .NUM_MSHRS(NUM_MSHRS),
+      .NUM_WAITERS(NUM_WAITERS),
+      .NUM_REPLAYS(NUM_REPLAYS)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -1575,6 +1584,24 @@ module tb_l2slice;
     start_batch();
   endtask
 
+  // Watch the result, fill and second miss of a page, and hold its walks
+  task automatic arm_window(bit [35:0] v);
+    win_vpn = v;
+    win_result = -1;
+    win_fill = -1;
+    win_s3 = -1;
+    win_refused = 0;
+    win_on = 1;
+    walk_release = cycle + 1000;
+  endtask
+
+  // Let the walks finish and stop watching
+  task automatic close_window();
+    drain(3000);
+    win_on = 0;
+    walk_release = 0;
+  endtask
+
   // A second miss for a page offered in every cycle around its first walk
   // result and fill. A load must join the first walk's answer, or, when a
   // broadcast has made the held answer older than the slice epoch or arrives
@@ -1612,15 +1639,9 @@ module tb_l2slice;
         end
 
         // Hold the first walk, then release it and offer the second miss
-        win_vpn = v;
-        win_result = -1;
-        win_fill = -1;
-        win_s3 = -1;
-        win_refused = 0;
-        win_on = 1;
+        arm_window(v);
         walks = n_walks;
         first_serial = walk_serial;
-        walk_release = cycle + 1000;
         push_req(1, 2, 2, v, ACC_LOAD, 0);
         while (n_walks == walks) @(posedge clk);
         repeat (4) @(posedge clk);
@@ -1633,9 +1654,7 @@ module tb_l2slice;
           if (cycle == send_at) push_req(3, 3, 2, v, acc2, 0);
           @(posedge clk);
         end
-        drain(3000);
-        win_on = 0;
-        walk_release = 0;
+        close_window();
 
         $display(
             "[%0d] window %s offset %0d: second miss in S3 %0d cycles after the result, %0d after the fill, %0d walks, serials %0d and %0d",
@@ -1699,16 +1718,38 @@ module tb_l2slice;
     p_ready = 70;
   endtask
 
-  // Build the MSHR life and the answer bound of the specification from the
-  // walk time of this run
-  function automatic int mshr_life_bound();
-    return 6 * (max_walk + 16 * (1 + 4)) + 3 * 8 + 3;
+  // Compute the terms of the Answer time section of the specification, with
+  // the longest walk of this run as W. The bench drives the slice input and
+  // the return credits itself, so it counts as a one-slice build and no miss
+  // of A waits at a crossbar.
+
+  // Forward time F
+  function automatic int forward_bound();
+    int F = NUM_WAITERS * (NUM_SLICES + 4);
+    return F;
   endfunction
 
+  // MSHR life M
+  function automatic int mshr_life_bound();
+    int K = 6;
+    int W = max_walk;
+    int F = forward_bound();
+    int M = K * (W + F + 3) + 3 * NUM_MSHRS + 3;
+    return M;
+  endfunction
+
+  // Answer bound T_L2 of one request
   function automatic int answer_bound_of_run();
-    int ahead = SLICE_INQ_DEPTH + 3 + 4;
-    int generations = (ahead + 1 + 7) / 8;
-    return (generations + 1) * mshr_life_bound() + (ahead + 1) * (1 + 12) + 12;
+    int A = SLICE_INQ_DEPTH + 3 + NUM_REPLAYS;
+    int G = (A + 1 + NUM_MSHRS - 1) / NUM_MSHRS;
+    int C = (A + 1) * (NUM_SLICES + 12) + 12;
+    int T_L2 = (G + 1) * mshr_life_bound() + C;
+    return T_L2;
+  endfunction
+
+  // Park wait bound
+  function automatic int park_bound_of_run();
+    return mshr_life_bound() + forward_bound() + NUM_REPLAYS * (NUM_SLICES + 12);
   endfunction
 
   // A broadcast that covers a page lands between the walk result and a fill
@@ -1749,13 +1790,8 @@ module tb_l2slice;
               other[i] = u;
           end
         end
-        win_vpn = v;
-        win_result = -1;
-        win_fill = -1;
-        win_s3 = -1;
-        win_on = 1;
+        arm_window(v);
         walks = n_walks;
-        walk_release = cycle + 1000;
         for (int i = 0; i < 6; i++) push_req(5 + 2 * i, 0, ahead_ctx, other[i], ACC_LOAD, 0);
         push_req(1, 2, 2, v, ACC_LOAD, 0);
         while (n_walks - walks < 7) @(posedge clk);
@@ -1780,9 +1816,7 @@ module tb_l2slice;
           if (cycle == send_at) push_req(3, 3, 2, v, ACC_LOAD, 0);
           @(posedge clk);
         end
-        drain(3000);
-        win_on = 0;
-        walk_release = 0;
+        close_window();
 
         $display(
             "[%0d] window_inv broadcast +%0d offset %0d: second miss in S3 %0d cycles after the result, fill at %0d, %0d walks, stale answers %0d and %0d",
@@ -1928,8 +1962,6 @@ module tb_l2slice;
   // Steady miss traffic with every MSHR busy. The waits must stay within
   // the specification's bound, computed from the longest walk seen.
   task automatic test_starve();
-    int forward_limit = 1 + 4;
-    int replay_limit = 1 + 12;
     int park_bound;
     int answer_bound;
     int full_cycles = 0;
@@ -1970,7 +2002,7 @@ module tb_l2slice;
     drain(20000);
 
     // Bound of the specification with the walk time of this run
-    park_bound = mshr_life_bound() + 16 * forward_limit + 4 * replay_limit;
+    park_bound = park_bound_of_run();
     answer_bound = answer_bound_of_run();
     $display("PERF l2slice_starve_all_mshrs_busy_pct %0d", full_cycles * 100 / 30000);
     $display("PERF l2slice_starve_longest_walk_cycles %0d", max_walk);
