@@ -99,20 +99,20 @@ module pst_l2_check (
 
   // Check the access against the entry
   wire [PERM_W-1:0] ent_perm = entry[ENT_PERM_LSB+:PERM_W];
-  reg acc_ok;
+  wire ent_dirty = entry[ENT_DIRTY_LSB];
+  wire acc_ok;
 
-  always @* begin
-    case (req_acc)
-      ACC_FETCH: acc_ok = ent_perm[PERM_X];
-      ACC_STORE: acc_ok = ent_perm[PERM_W_BIT] && entry[ENT_DIRTY_LSB];
-      default:   acc_ok = ent_perm[PERM_R];
-    endcase
+  // Declare the shared check in a scope of its own, because the output port
+  // has the name of its function
+  if (1) begin : g_access
+    `include "pst_access.vh"
+    assign acc_ok = perm_ok(req_acc, req_user, ent_perm, ent_dirty);
   end
 
   // Results are qualified by the valid pair in the stage after
   assign parity_err = ^entry;
   assign tag_hit = ctx_eq && vpn_eq;
-  assign perm_ok = acc_ok && (!req_user || ent_perm[PERM_U]);
+  assign perm_ok = acc_ok;
   assign probe_cover = pst_inv_covers_tlb(
       probe_desc, ent_mode, ent_vmid, ent_tagid, ent_global, ent_vpn, WAY_SIZE_CODE
   );
