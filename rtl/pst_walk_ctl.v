@@ -534,6 +534,20 @@ module pst_walk_ctl (
   assign ad_rsp_take = ad_rsp_take_c;
   assign step_take = step_take_c;
 
+  // Start a new or restarted walk from its first lookup
+  task automatic restart_walk;
+    input [WCTX_W-1:0] ctx;
+    begin
+      w_phase[ctx] <= PH_S1LK;
+      w_ga_need[ctx] <= 4'd0;
+      w_dneed[ctx] <= 1'b0;
+      w_af_need[ctx] <= {NSLOT{1'b0}};
+      w_s2r_fill[ctx] <= {NSLOT{1'b0}};
+      w_s2wcf_v[ctx] <= {NSLOT{1'b0}};
+      w_s1f_v[ctx] <= 1'b0;
+    end
+  endtask
+
   // Context control state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -566,17 +580,11 @@ module pst_walk_ctl (
         case (w_phase[ctx_ctl])
           PH_IDLE: begin
             if (wreq_fire && alloc_onehot[ctx_ctl]) begin
-              w_phase[ctx_ctl] <= PH_S1LK;
-              w_timer[ctx_ctl] <= {CSR_TIMEOUT_W{1'b0}};
+              restart_walk(ctx_ctl[WCTX_W-1:0]);
+              w_timer[ctx_ctl]   <= {CSR_TIMEOUT_W{1'b0}};
               w_expired[ctx_ctl] <= 1'b0;
               w_nocache[ctx_ctl] <= 1'b0;
-              w_ga_need[ctx_ctl] <= 4'd0;
-              w_dneed[ctx_ctl] <= 1'b0;
-              w_af_need[ctx_ctl] <= {NSLOT{1'b0}};
-              w_s2r_fill[ctx_ctl] <= {NSLOT{1'b0}};
-              w_s2wcf_v[ctx_ctl] <= {NSLOT{1'b0}};
-              w_s1f_v[ctx_ctl] <= 1'b0;
-              w_ras_v[ctx_ctl] <= 1'b0;
+              w_ras_v[ctx_ctl]   <= 1'b0;
             end
           end
           PH_S1LK:   if (s1lk_grant[ctx_ctl]) w_phase[ctx_ctl] <= PH_S1WAIT;
@@ -602,14 +610,8 @@ module pst_walk_ctl (
           PH_STEP:   if (eng_grant[ctx_ctl]) w_phase[ctx_ctl] <= PH_STEPPING;
           PH_STEPPING: begin
             if (nx_restart) begin
-              w_phase[ctx_ctl] <= PH_S1LK;
+              restart_walk(ctx_ctl[WCTX_W-1:0]);
               w_nocache[ctx_ctl] <= 1'b1;
-              w_ga_need[ctx_ctl] <= 4'd0;
-              w_dneed[ctx_ctl] <= 1'b0;
-              w_af_need[ctx_ctl] <= {NSLOT{1'b0}};
-              w_s2r_fill[ctx_ctl] <= {NSLOT{1'b0}};
-              w_s2wcf_v[ctx_ctl] <= {NSLOT{1'b0}};
-              w_s1f_v[ctx_ctl] <= 1'b0;
             end else begin
               w_phase[ctx_ctl] <= nx_phase;
               w_ras_v[ctx_ctl] <= nx_ras_valid;
@@ -623,15 +625,9 @@ module pst_walk_ctl (
           end
           PH_ADREQ: begin
             if (w_stale[ctx_ctl]) begin
-              w_phase[ctx_ctl] <= PH_S1LK;
-              w_timer[ctx_ctl] <= {CSR_TIMEOUT_W{1'b0}};
+              restart_walk(ctx_ctl[WCTX_W-1:0]);
+              w_timer[ctx_ctl]   <= {CSR_TIMEOUT_W{1'b0}};
               w_expired[ctx_ctl] <= 1'b0;
-              w_ga_need[ctx_ctl] <= 4'd0;
-              w_dneed[ctx_ctl] <= 1'b0;
-              w_af_need[ctx_ctl] <= {NSLOT{1'b0}};
-              w_s2r_fill[ctx_ctl] <= {NSLOT{1'b0}};
-              w_s2wcf_v[ctx_ctl] <= {NSLOT{1'b0}};
-              w_s1f_v[ctx_ctl] <= 1'b0;
             end else if (!upd_any[ctx_ctl]) begin
               w_phase[ctx_ctl] <= PH_DONE;
             end else if (tmo_onehot[ctx_ctl]) begin
@@ -655,17 +651,11 @@ module pst_walk_ctl (
                   end
                 end
                 AD_ST_CHANGED, AD_ST_ABORTED: begin
-                  w_phase[ctx_ctl] <= PH_S1LK;
+                  restart_walk(ctx_ctl[WCTX_W-1:0]);
                   if (ad_rsp_status == AD_ST_ABORTED) begin
                     w_timer[ctx_ctl]   <= {CSR_TIMEOUT_W{1'b0}};
                     w_expired[ctx_ctl] <= 1'b0;
                   end
-                  w_ga_need[ctx_ctl] <= 4'd0;
-                  w_dneed[ctx_ctl] <= 1'b0;
-                  w_af_need[ctx_ctl] <= {NSLOT{1'b0}};
-                  w_s2r_fill[ctx_ctl] <= {NSLOT{1'b0}};
-                  w_s2wcf_v[ctx_ctl] <= {NSLOT{1'b0}};
-                  w_s1f_v[ctx_ctl] <= 1'b0;
                 end
                 default: begin
                   w_phase[ctx_ctl] <= PH_DONE;
@@ -679,15 +669,9 @@ module pst_walk_ctl (
           end
           PH_DONE: begin
             if (w_stale[ctx_ctl] && !rec_error[ctx_ctl]) begin
-              w_phase[ctx_ctl] <= PH_S1LK;
-              w_timer[ctx_ctl] <= {CSR_TIMEOUT_W{1'b0}};
+              restart_walk(ctx_ctl[WCTX_W-1:0]);
+              w_timer[ctx_ctl]   <= {CSR_TIMEOUT_W{1'b0}};
               w_expired[ctx_ctl] <= 1'b0;
-              w_ga_need[ctx_ctl] <= 4'd0;
-              w_dneed[ctx_ctl] <= 1'b0;
-              w_af_need[ctx_ctl] <= {NSLOT{1'b0}};
-              w_s2r_fill[ctx_ctl] <= {NSLOT{1'b0}};
-              w_s2wcf_v[ctx_ctl] <= {NSLOT{1'b0}};
-              w_s1f_v[ctx_ctl] <= 1'b0;
             end else if (done_take[ctx_ctl]) begin
               w_phase[ctx_ctl] <= rec_ok[ctx_ctl] ? PH_FILL : PH_IDLE;
               w_ras_v[ctx_ctl] <= 1'b0;
