@@ -59,8 +59,8 @@ module tb_l2slice;
   localparam bit [SLICE_ID_W-1:0] TB_SLICE = 2;
 
   pst_l2slice #(
-      .NUM_CORES(8),
-      .NUM_MSHRS(NUM_MSHRS),
+      .NUM_CORES  (8),
+      .NUM_MSHRS  (NUM_MSHRS),
       .NUM_WAITERS(NUM_WAITERS),
       .NUM_REPLAYS(NUM_REPLAYS)
   ) dut (
@@ -2002,7 +2002,7 @@ module tb_l2slice;
     drain(20000);
 
     // Bound of the specification with the walk time of this run
-    park_bound = park_bound_of_run();
+    park_bound   = park_bound_of_run();
     answer_bound = answer_bound_of_run();
     $display("PERF l2slice_starve_all_mshrs_busy_pct %0d", full_cycles * 100 / 30000);
     $display("PERF l2slice_starve_longest_walk_cycles %0d", max_walk);
