@@ -312,9 +312,6 @@ Verification
   configurations give their expected result. ``make model`` stays outside CI,
   because the whole set took 46 minutes on two threads of a loaded machine.
 - The Murphi models were not updated for the fill-window join.
-- On a failing check the memory-port unit testbench prints ``TEST FAILED``
-  and then ``TEST PASSED`` in the same cycle. ``scripts/run_tests.sh`` still
-  counts the test as failed.
 - ``axi_port_stall`` reaches a read taken in its cancel cycle only on some
   seeds (4 of seeds 4 to 9), and the memory-port unit testbench's coverage of
   retry exhaustion and write errors also depends on the seed.

@@ -963,7 +963,9 @@ The first check that failed is named for each killed row.
    * - 55
      - ``pst_l2_check.v``
      - ``l2slice_random``
-     - Killed, a hit that fails its permission check at cycle 52
+     - Killed, the random run reaches no hit (cycle 30,086). The row forces
+       the hit check to fail, because the check itself moved into the
+       shared permission function, where row 77 mutates it
    * - 56
      - ``pst_walk_chk.v``
      - ``walk_modes``
@@ -1036,6 +1038,10 @@ The first check that failed is named for each killed row.
      - ``pst_l2_mshr.v``
      - ``formal:mshr/pst_mshr.sby:once``
      - Survived (answer held forever): this task checks no answer bound
+   * - 77
+     - ``pst_access.vh``
+     - ``l2slice_random``
+     - Killed, a hit returned although the request fails its permission check (cycle 882)
 
 Rows 68 to 73 are the dropped, duplicated and held results that the walker and
 MSHR proofs must catch. This tree's walker proof checks at most one result per
