@@ -415,8 +415,11 @@ Two-core build
 ``make synth`` synthesizes the layout build (``pst_top`` with
 ``NUM_CORES=2``, ``NUM_SLICES=2``, ``NUM_WALKERS=8``) as one design, maps it
 to ASAP7 with the area script and times it unplaced at the slow corner. The
-figures below are of the tree with the three-cycle walk-cache lookup
-(``PWC_LAT`` of 3). Elaboration builds one module per kind of unit, so the
+figures below were measured on the RTL with the three-cycle walk-cache
+lookup (``PWC_LAT`` of 3). Two later changes, which clear a walk context's
+state in one task in ``pst_walk_ctl`` and check an L2 hit's permissions
+with the shared permission function in ``pst_l2_check``, were not
+synthesized. Elaboration builds one module per kind of unit, so the
 two DTLBs, the two ITLBs and the two slices share their modules.
 ``pst_sdn`` falls under the keep size and is flattened into ``pst_top``, so
 its logic counts as ``(top level)``.
