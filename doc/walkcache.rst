@@ -102,9 +102,12 @@ walk step.
        ``pwc_copy_parity_s2``, ``pwc_copy_filled_s2``
      - No
      - Copy of the selected entry, for C2
-   * - ``pwc_rsp_hit_s3``, ``pwc_rsp_entry_s3``
-     - Hit only
-     - Answer
+   * - ``pwc_rsp_hit_s3``
+     - Yes
+     - Answer hit
+   * - ``pwc_rsp_entry_s3``
+     - No
+     - Answer record, loaded only with a hit
 
 The copy registers have no reset, because they are read only while
 ``pwc_selected_s2`` is set. Reset clears that flag and the select, so a
@@ -168,7 +171,7 @@ A descriptor meets the lookups in flight as follows:
    * - ``t + 1`` or later
      - Never sees the entry
    * - ``t``
-     - Miss, if the descriptor takes the structure's compare
+     - Miss, because the descriptor takes the structure's compare
    * - ``t - 1``
      - Miss, by the stale test in C2
    * - ``t - 2``

@@ -395,7 +395,7 @@ module tb_pwc;
     if (hit && tab != T_NT && strict && int'(level) < sure_level)
       fail($sformatf("table %0d answered level %0d, deepest live is %0d", tab, level, sure_level));
     if (hit && all_gone && strict && count_check)
-      fail($sformatf("table %0d hit although its selected entry was cleared after the select", tab));
+      fail($sformatf("table %0d hit on an entry cleared after its select", tab));
     if (!hit && any_sure && strict && !l.expect_miss && !l.lost_compare[tab] && count_check &&
         n_gone == 0)
       fail($sformatf("table %0d missed a live entry", tab));
@@ -412,8 +412,8 @@ module tb_pwc;
     if (l.s1 && s1_hit != l.want_hit[T_S1])
       fail($sformatf("directed S1WC answer hit %0d, expected %0d", s1_hit, l.want_hit[T_S1]));
     if (l.s1 && s1_hit && s1_rsp[S1R_LEVEL_LSB+:2] != l.want_level)
-      fail($sformatf("directed S1WC answer level %0d, expected %0d", s1_rsp[S1R_LEVEL_LSB+:2],
-                     l.want_level));
+      fail($sformatf(
+           "directed S1WC answer level %0d, expected %0d", s1_rsp[S1R_LEVEL_LSB+:2], l.want_level));
     if (l.s2 && s2wc_hit != l.want_hit[T_S2])
       fail($sformatf("directed S2WC answer hit %0d, expected %0d", s2wc_hit, l.want_hit[T_S2]));
     if (l.s2 && ntlb_hit != l.want_hit[T_NT])
@@ -1190,8 +1190,8 @@ module tb_pwc;
       race_levels(offset + 1, offset);
     end
     if (n_race != 10 || n_race_hit != 5)
-      fail($sformatf("race answers checked %0d with %0d hits, expected 10 with 5", n_race,
-                     n_race_hit));
+      fail($sformatf(
+           "race answers checked %0d with %0d hits, expected 10 with 5", n_race, n_race_hit));
 
     // Strict phase, every live entry must be found
     $display("tb_pwc: strict phase");
