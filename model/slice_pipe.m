@@ -2,10 +2,22 @@
 
 const
   NUM_SETS: 2;
+  NUM_WAYS: 1;
   NUM_CTX: 2;
   NUM_FILTERS: 1;
   NUM_MSHRS: 1;
   CHECK_PROGRESS: 1;
+
+  -- Ghost fields of the epoch checks. A run for progress alone leaves them
+  -- out, as nothing but the checks reads them.
+  GHOSTS: 1;
+
+  -- Contexts that lookups use, the others only appear in descriptors
+  LOOKUP_CTX: NUM_CTX;
+
+  -- Access types of a lookup: 1 for loads only, 2 for loads and stores. A
+  -- store needs the write permission of the translation it uses.
+  NUM_ACC: 1;
 
   -- Reserved S0 slot period, 0 lets any cycle be a reserved one
   RESERVE_PERIOD: 0;
@@ -36,9 +48,25 @@ const
   -- Flawed variant: a newer miss may take a freed MSHR while others are parked
   NO_RESERVE: 0;
 
+  -- MSHRs, fill window and park queue of pst_l2slice, with invalidations.
+  -- Needs ARB_RTL=1. WINDOW_AFTER_WRITE is the number of cycles the window
+  -- stays open after the fill's S0 cycle, and FAULTS lets a walk end in a
+  -- fault, after which its MSHR may walk again for other waiters.
+  WINDOW: 0;
+  WINDOW_AFTER_WRITE: 2;
+  FAULTS: 0;
+
+  -- Flawed variants of the window rules
+  JOIN_OLD_EPOCH: 0;
+  JOIN_IN_BROADCAST: 0;
+  NO_WINDOW_PARK: 0;
+  SECOND_WRITER: 0;
+
 type
   set_t: 0..NUM_SETS-1;
+  way_t: 0..NUM_WAYS-1;
   ctx_t: 0..NUM_CTX-1;
+  acc_t: 0..NUM_ACC-1;
   filter_t: 0..NUM_FILTERS-1;
   mshr_t: 0..NUM_MSHRS-1;
   -- Epochs are kept as ages relative to the slice's current epoch
@@ -51,30 +79,33 @@ type
   park_count_t: 0..NUM_PARK;
   park_age_t: 0..PARK_BOUND+1;
   walk_age_t: 0..WALK_MAX;
+  settle_t: 0..WINDOW_AFTER_WRITE;
 
   op_kind_t: enum { OP_LOOKUP, OP_FILL, OP_PROBE, OP_SWEEP };
 
   -- Ghost: cov is the age of the first descriptor that covered the data
   -- after it was accepted into the slice, undefined while none has
+  entry_t: record
+    ctx: ctx_t;
+    store: boolean;
+    cov: age_epoch_t;
+  end;
+
   op_t: record
     valid: boolean;
     kind: op_kind_t;
     set: set_t;
     ctx: ctx_t;
+    acc: acc_t;
     mshr: mshr_t;
+    store: boolean;
     mask: array [filter_t] of boolean;
-    rd_valid: boolean;
-    rd_ctx: ctx_t;
-    rd_cov: age_epoch_t;
+    rd_valid: array [way_t] of boolean;
+    rd: array [way_t] of entry_t;
     cov: age_epoch_t;
     hit: boolean;
     ep: age_epoch_t;
     replay: boolean;
-  end;
-
-  entry_t: record
-    ctx: ctx_t;
-    cov: age_epoch_t;
   end;
 
   filter_rec_t: record
@@ -84,7 +115,9 @@ type
     age: age_t;
   end;
 
-  -- open: takes merges until its walk result arrives, done: result arrived
+  -- open: takes merges until its walk result is accepted, done: holds an
+  -- accepted result. The rest is the window's: the held record, a fill
+  -- still to be written, the cycles left after the write and the no-fill mark.
   mshr_rec_t: record
     valid: boolean;
     set: set_t;
@@ -92,12 +125,20 @@ type
     open: boolean;
     done: boolean;
     age: walk_age_t;
+    ok: boolean;
+    lag: age_epoch_t;
+    store: boolean;
+    cov: age_epoch_t;
+    fill: boolean;
+    settle: settle_t;
+    nofill: boolean;
   end;
 
   park_rec_t: record
     valid: boolean;
     set: set_t;
     ctx: ctx_t;
+    acc: acc_t;
     age: park_age_t;
   end;
 
@@ -105,6 +146,7 @@ type
     valid: boolean;
     set: set_t;
     ctx: ctx_t;
+    acc: acc_t;
   end;
 
   fill_in_t: record
@@ -113,15 +155,17 @@ type
     lag: age_epoch_t;
     checked: boolean;
     cov: age_epoch_t;
+    ok: boolean;
+    store: boolean;
   end;
 
   -- Descriptor input: 0 none, 1..NUM_SETS*NUM_CTX by-VA, then one bulk per context
   inv_in_t: 0..NUM_SETS*NUM_CTX+NUM_CTX;
 
 var
-  -- Array: valid flops beside an SRAM word per set
-  vld: array [set_t] of boolean;
-  sram: array [set_t] of entry_t;
+  -- Array: valid flops beside an SRAM word per way
+  vld: array [set_t] of array [way_t] of boolean;
+  sram: array [set_t] of array [way_t] of entry_t;
 
   s1: op_t;
   s2: op_t;
@@ -140,6 +184,12 @@ var
   -- Park queue in arrival order from index 0, the head replaying when busy
   park: array [park_index_t] of park_rec_t;
   park_busy: boolean;
+
+  -- Window mode: the fill prepared for the next S0 slot, and an MSHR that
+  -- takes the park queue's head, found one cycle ahead
+  fill_ready: boolean;
+  fill_sel: mshr_t;
+  head_ready: boolean;
 
   -- Epochs and the last batch
   hit_lag: 0..1;
@@ -195,7 +245,7 @@ begin
   return last_set = set & last_ctx = ctx;
 end;
 
--- pst_epoch_accept for a fill of the given key
+-- pst_epoch_accept for a translation of the given key
 function fill_accept(lag: age_epoch_t; set: set_t; ctx: ctx_t): boolean;
 begin
   if lag = 0 then
@@ -284,16 +334,61 @@ begin
   return false;
 end;
 
--- The head's key has an MSHR that still takes merges
-function head_merges(): boolean;
+-- Window from an accepted translation until WINDOW_AFTER_WRITE cycles after
+-- the fill's S0 cycle, closed at once when the write is dropped
+function in_window(m: mshr_t): boolean;
+begin
+  return mshr[m].valid & (mshr[m].fill | mshr[m].settle != 0);
+end;
+
+-- The held translation passes the permission check of the access
+function window_allows(m: mshr_t; acc: acc_t): boolean;
+begin
+  if !in_window(m) then
+    return false;
+  end;
+  return acc = 0 | mshr[m].store;
+end;
+
+-- A miss joins only a translation of the current epoch, and not in a
+-- broadcast cycle
+function join_ok(m: mshr_t; inv_in: inv_in_t): boolean;
+begin
+  return (mshr[m].lag = 0 | JOIN_OLD_EPOCH = 1) & (inv_in = 0 | JOIN_IN_BROADCAST = 1);
+end;
+
+-- An MSHR that may still write the array: walking, holding a fault, or in
+-- its window, unless it is no-fill
+function writer(m: mshr_t): boolean;
+begin
+  if !mshr[m].valid | mshr[m].nofill then
+    return false;
+  end;
+  return !(mshr[m].done & mshr[m].ok & !in_window(m));
+end;
+
+function same_key(m: mshr_t; set: set_t; ctx: ctx_t): boolean;
+begin
+  return mshr[m].valid & mshr[m].set = set & mshr[m].ctx = ctx;
+end;
+
+-- The head's key has an MSHR that takes it now
+function head_merges(inv_in: inv_in_t): boolean;
 begin
   if !park[0].valid then
     return false;
   end;
   for m: mshr_t do
-    if mshr[m].valid then
-      if mshr[m].open & mshr[m].set = park[0].set & mshr[m].ctx = park[0].ctx then
+    if same_key(m, park[0].set, park[0].ctx) then
+      if mshr[m].open then
         return true;
+      end;
+      if WINDOW = 1 then
+        if window_allows(m, park[0].acc) then
+          if join_ok(m, inv_in) then
+            return true;
+          end;
+        end;
       end;
     end;
   end;
@@ -311,9 +406,24 @@ begin
   park[NUM_PARK - 1].valid := false;
 end;
 
+-- A walk result or a held translation older than the current epoch
 function fill_old(): boolean;
 begin
-  return fill_q.valid & fill_q.lag != 0;
+  if fill_q.valid & fill_q.lag != 0 then
+    return true;
+  end;
+  if WINDOW = 1 then
+    for m: mshr_t do
+      if mshr[m].valid & mshr[m].done then
+        if mshr[m].ok then
+          if mshr[m].lag != 0 then
+            return true;
+          end;
+        end;
+      end;
+    end;
+  end;
+  return false;
 end;
 
 procedure copy_epoch(var dst: age_epoch_t; src: age_epoch_t);
@@ -326,10 +436,10 @@ begin
 end;
 
 -- The data of an invalid entry is never used, so drop it from the state
-procedure clear_valid(s: set_t);
+procedure clear_valid(s: set_t; w: way_t);
 begin
-  vld[s] := false;
-  undefine sram[s];
+  vld[s][w] := false;
+  undefine sram[s][w];
 end;
 
 procedure clear_op(var op: op_t);
@@ -338,9 +448,16 @@ begin
   op.valid := false;
 end;
 
+procedure free_mshr(m: mshr_t);
+begin
+  undefine mshr[m];
+  mshr[m].valid := false;
+  mshr[m].settle := 0;
+end;
+
 procedure mark_cov(var cov: age_epoch_t);
 begin
-  if isundefined(cov) then
+  if GHOSTS = 1 & isundefined(cov) then
     cov := 0;
   end;
 end;
@@ -356,7 +473,9 @@ procedure age_op(var op: op_t);
 begin
   if op.valid then
     age_cov(op.cov);
-    age_cov(op.rd_cov);
+    for w: way_t do
+      age_cov(op.rd[w].cov);
+    end;
     age_cov(op.ep);
   end;
 end;
@@ -368,22 +487,43 @@ begin
       if desc_covers(code, op.set, op.ctx) then
         mark_cov(op.cov);
       end;
-    elsif op.kind = OP_LOOKUP & !isundefined(op.rd_ctx) then
-      if desc_covers(code, op.set, op.rd_ctx) then
-        mark_cov(op.rd_cov);
+    elsif op.kind = OP_LOOKUP then
+      for w: way_t do
+        if !isundefined(op.rd[w].ctx) then
+          if desc_covers(code, op.set, op.rd[w].ctx) then
+            mark_cov(op.rd[w].cov);
+          end;
+        end;
       end;
     end;
   end;
 end;
 
+-- A way of the set that holds an entry of the context, for the lookup in S2
+function s2_match(w: way_t): boolean;
+begin
+  if isundefined(s2.rd[w].ctx) then
+    return false;
+  end;
+  if s2.rd[w].ctx != s2.ctx then
+    return false;
+  end;
+  if VALID_READ_S1 = 1 then
+    return s2.rd_valid[w];
+  end;
+  return vld[s2.set][w];
+end;
+
 -- One clock edge with the inputs of this cycle
-ruleset inv_in: inv_in_t; two: boolean; any_slot: boolean do
+ruleset inv_in: inv_in_t; two: boolean; any_slot: boolean; victim: way_t do
   rule "clock"
     (inv_in = 0 | batch_left = 1 | (!batch_started & hit_lag = 0 & !fill_old()))
     & (batch_left = 0 | inv_in != 0)
     & (inv_in != 0 | !two)
     & (batch_left = 0 | !two)
     & (RESERVE_PERIOD = 0 | !any_slot)
+    & (!any_slot | any_filter())
+    & (victim = 0 | LOOKUP_CTX > 1)
     & (PARK_CHECK = 0 | (inv_in = 0 & !two & !any_slot))
     & !walk_overdue()
   ==>
@@ -405,14 +545,92 @@ ruleset inv_in: inv_in_t; two: boolean; any_slot: boolean do
       free: boolean;
       m: mshr_t;
       done: boolean;
+      hit_way: way_t;
+      found: boolean;
+      way: way_t;
+      joined: boolean;
+      join_mshr: mshr_t;
+      waits: boolean;
+      answers: boolean;
+      key_writer: boolean;
+      next_head: boolean;
+      pick: mshr_t;
+      picked: boolean;
   begin
     clear_op(n1);
     clear_op(n2);
     clear_op(n3);
     installed := false;
+    joined := false;
+    next_head := false;
+    if WINDOW = 1 then
+      next_head := head_merges(inv_in);
+    end;
 
     -- S3 response or MSHR, with the park queue
-    if PARK_CHECK = 1 & s3.valid then
+    if WINDOW = 1 & s3.valid then
+      if s3.kind = OP_LOOKUP then
+        served := s3.hit;
+        if !s3.hit then
+          waits := false;
+          answers := false;
+          key_writer := false;
+          for i: mshr_t do
+            if same_key(i, s3.set, s3.ctx) then
+              if writer(i) then
+                key_writer := true;
+              end;
+              if mshr[i].open & !served then
+                served := true;
+              elsif window_allows(i, s3.acc) then
+                answers := true;
+                if join_ok(i, inv_in) then
+                  if !served then
+                    served := true;
+                    joined := true;
+                    join_mshr := i;
+                  end;
+                else
+                  waits := true;
+                end;
+              end;
+            end;
+          end;
+          -- MSHRs are kept for the parked misses by count
+          if !served & (!waits | NO_WINDOW_PARK = 1)
+             & (s3.replay | free_mshrs() > park_count()) then
+            for i: mshr_t do
+              if !served & !mshr[i].valid then
+                assert !answers "miss walks although a held translation answers it";
+                mshr[i].valid := true;
+                mshr[i].set := s3.set;
+                mshr[i].ctx := s3.ctx;
+                mshr[i].open := true;
+                mshr[i].done := false;
+                mshr[i].fill := false;
+                mshr[i].settle := 0;
+                mshr[i].nofill := key_writer & SECOND_WRITER = 0;
+                served := true;
+              end;
+            end;
+          end;
+          if !served & !s3.replay then
+            tail := park_count();
+            assert tail < NUM_PARK "park queue overflow";
+            park[tail].valid := true;
+            park[tail].set := s3.set;
+            park[tail].ctx := s3.ctx;
+            park[tail].acc := s3.acc;
+          end;
+        end;
+        if s3.replay then
+          park_busy := false;
+          if served then
+            park_pop();
+          end;
+        end;
+      end;
+    elsif PARK_CHECK = 1 & s3.valid then
       if s3.kind = OP_LOOKUP then
         served := true;
         if !s3.hit then
@@ -443,6 +661,7 @@ ruleset inv_in: inv_in_t; two: boolean; any_slot: boolean do
             park[tail].valid := true;
             park[tail].set := s3.set;
             park[tail].ctx := s3.ctx;
+            park[tail].acc := s3.acc;
             park[tail].age := 0;
           end;
         end;
@@ -481,35 +700,50 @@ ruleset inv_in: inv_in_t; two: boolean; any_slot: boolean do
     if s2.valid then
       n3 := s2;
       if s2.kind = OP_LOOKUP then
-        if VALID_READ_S1 = 1 then
-          n3.hit := s2.rd_valid & !isundefined(s2.rd_ctx) & s2.rd_ctx = s2.ctx & !filtered(s2.set, s2.ctx);
-        else
-          n3.hit := vld[s2.set] & !isundefined(s2.rd_ctx) & s2.rd_ctx = s2.ctx & !filtered(s2.set, s2.ctx);
+        found := false;
+        for w: way_t do
+          if s2_match(w) then
+            if filtered(s2.set, s2.ctx) then
+              -- Clear a hidden hit so that the walk does not write a second copy
+              if WINDOW = 1 then
+                clear_valid(s2.set, w);
+              end;
+            elsif !found then
+              found := true;
+              hit_way := w;
+            end;
+          end;
         end;
-        if n3.hit then
-          if ARB_RTL = 0 then
-            assert isundefined(s2.rd_cov) | s2.rd_cov < hit_lag
+        n3.hit := found;
+        if found then
+          if s2.acc = 1 & !s2.rd[hit_way].store then
+            -- Clear a failed permission check so that the walk replaces the entry
+            n3.hit := false;
+            clear_valid(s2.set, hit_way);
+          elsif ARB_RTL = 0 then
+            assert isundefined(s2.rd[hit_way].cov) | s2.rd[hit_way].cov < hit_lag
               "hit returned with an epoch whose descriptor covered it";
           else
-            assert isundefined(s2.rd_cov) | s2.rd_cov < s2.ep
+            assert isundefined(s2.rd[hit_way].cov) | s2.rd[hit_way].cov < s2.ep
               "hit returned with an epoch whose descriptor covered it";
           end;
         end;
-        undefine n3.rd_cov;
-        undefine n3.rd_ctx;
+        undefine n3.rd;
         undefine n3.rd_valid;
       elsif s2.kind = OP_PROBE then
-        if !isundefined(s2.rd_ctx) then
-          if s2.rd_ctx = s2.ctx then
-            clear_valid(s2.set);
+        for w: way_t do
+          if !isundefined(s2.rd[w].ctx) then
+            if s2.rd[w].ctx = s2.ctx then
+              clear_valid(s2.set, w);
+            end;
           end;
         end;
         clear_op(n3);
       elsif s2.kind = OP_SWEEP then
-        for f: filter_t do
-          if !isundefined(s2.rd_ctx) then
-            if filters[f].active & filters[f].ctx = s2.rd_ctx then
-              clear_valid(s2.set);
+        for w: way_t do
+          if !isundefined(s2.rd[w].ctx) then
+            if filtered(s2.set, s2.rd[w].ctx) then
+              clear_valid(s2.set, w);
             end;
           end;
         end;
@@ -528,25 +762,45 @@ ruleset inv_in: inv_in_t; two: boolean; any_slot: boolean do
       end;
     end;
 
-    -- S1 SRAM read or fill write
+    -- S1 SRAM read or fill write, an invalid way first
     if s1.valid then
       n2 := s1;
       if s1.kind = OP_FILL then
-        sram[s1.set].ctx := s1.ctx;
-        copy_epoch(sram[s1.set].cov, s1.cov);
-        vld[s1.set] := true;
-        undefine mshr[s1.mshr];
-        mshr[s1.mshr].valid := false;
+        found := false;
+        for w: way_t do
+          if !found & !vld[s1.set][w] then
+            found := true;
+            way := w;
+          end;
+        end;
+        if !found then
+          way := victim;
+        end;
+        sram[s1.set][way].ctx := s1.ctx;
+        sram[s1.set][way].store := s1.store;
+        copy_epoch(sram[s1.set][way].cov, s1.cov);
+        vld[s1.set][way] := true;
+        if WINDOW = 0 then
+          free_mshr(s1.mshr);
+        end;
         clear_op(n2);
       else
-        if isundefined(sram[s1.set].ctx) then
-          undefine n2.rd_ctx;
-        else
-          n2.rd_ctx := sram[s1.set].ctx;
+        for w: way_t do
+          n2.rd[w] := sram[s1.set][w];
+          if VALID_READ_S1 = 1 then
+            n2.rd_valid[w] := vld[s1.set][w];
+          end;
         end;
-        copy_epoch(n2.rd_cov, sram[s1.set].cov);
-        if VALID_READ_S1 = 1 then
-          n2.rd_valid := vld[s1.set];
+      end;
+    end;
+
+    -- Window mode: the fill for the next S0 slot, from the MSHRs before this edge
+    picked := false;
+    if WINDOW = 1 then
+      for i: mshr_t do
+        if !picked & mshr[i].valid & mshr[i].fill then
+          picked := true;
+          pick := i;
         end;
       end;
     end;
@@ -563,8 +817,13 @@ ruleset inv_in: inv_in_t; two: boolean; any_slot: boolean do
     grant_sweep := false;
     probe_code := 0;
     grant_replay := false;
-    if PARK_CHECK = 1 then
-      replay_ok := park_count() > 0 & !park_busy & (free_mshrs() > 0 | head_merges());
+    if PARK_CHECK = 1 | WINDOW = 1 then
+      replay_ok := park_count() > 0 & !park_busy;
+      if WINDOW = 1 then
+        replay_ok := replay_ok & (free_mshrs() > 0 | head_ready);
+      else
+        replay_ok := replay_ok & (free_mshrs() > 0 | head_merges(0));
+      end;
       lookup_ok := NUM_PARK - park_count() > new_in_flight();
     else
       replay_ok := false;
@@ -580,7 +839,7 @@ ruleset inv_in: inv_in_t; two: boolean; any_slot: boolean do
         probe_q[0] := probe_q[1];
         probe_q[1] := 0;
         probe_count := probe_count - 1;
-      elsif fill_q.valid then
+      elsif (WINDOW = 0 & fill_q.valid) | (WINDOW = 1 & fill_ready) then
         -- The fill keeps the slot in a broadcast cycle and writes nothing
         grant_fill := inv_in = 0;
       elsif replay_ok then
@@ -620,6 +879,16 @@ ruleset inv_in: inv_in_t; two: boolean; any_slot: boolean do
       n1.kind := OP_PROBE;
       n1.set := desc_set(probe_code);
       n1.ctx := desc_ctx(probe_code);
+    elsif grant_fill & WINDOW = 1 then
+      m := fill_sel;
+      n1.valid := true;
+      n1.kind := OP_FILL;
+      n1.set := mshr[m].set;
+      n1.ctx := mshr[m].ctx;
+      n1.mshr := m;
+      n1.store := mshr[m].store;
+      copy_epoch(n1.cov, mshr[m].cov);
+      mshr[m].fill := false;
     elsif grant_fill then
       m := fill_q.mshr;
       if fill_q.checked | fill_accept(fill_q.lag, mshr[m].set, mshr[m].ctx) then
@@ -628,6 +897,7 @@ ruleset inv_in: inv_in_t; two: boolean; any_slot: boolean do
         n1.set := mshr[m].set;
         n1.ctx := mshr[m].ctx;
         n1.mshr := m;
+        n1.store := fill_q.store;
         copy_epoch(n1.cov, fill_q.cov);
       end;
       undefine fill_q;
@@ -637,8 +907,9 @@ ruleset inv_in: inv_in_t; two: boolean; any_slot: boolean do
       n1.kind := OP_LOOKUP;
       n1.set := park[0].set;
       n1.ctx := park[0].ctx;
+      n1.acc := park[0].acc;
       n1.replay := true;
-      if ARB_RTL = 1 then
+      if ARB_RTL = 1 & GHOSTS = 1 then
         n1.ep := hit_lag;
       end;
       park_busy := true;
@@ -647,8 +918,9 @@ ruleset inv_in: inv_in_t; two: boolean; any_slot: boolean do
       n1.kind := OP_LOOKUP;
       n1.set := lookup_q.set;
       n1.ctx := lookup_q.ctx;
+      n1.acc := lookup_q.acc;
       n1.replay := false;
-      if ARB_RTL = 1 then
+      if ARB_RTL = 1 & GHOSTS = 1 then
         n1.ep := hit_lag;
       end;
       undefine lookup_q;
@@ -664,6 +936,49 @@ ruleset inv_in: inv_in_t; two: boolean; any_slot: boolean do
       sweep_ptr := (sweep_ptr + 1) % NUM_SETS;
     end;
 
+    if WINDOW = 1 then
+      -- Count down the window after the write
+      for i: mshr_t do
+        if mshr[i].settle != 0 then
+          mshr[i].settle := mshr[i].settle - 1;
+        end;
+      end;
+      if grant_fill then
+        mshr[fill_sel].settle := WINDOW_AFTER_WRITE;
+      end;
+
+      -- Check the picked fill again, dropping it and closing its window on failure
+      fill_ready := false;
+      undefine fill_sel;
+      if picked then
+        if !fill_accept(mshr[pick].lag, mshr[pick].set, mshr[pick].ctx) then
+          mshr[pick].fill := false;
+        elsif !grant_fill & inv_in = 0 then
+          fill_ready := true;
+          fill_sel := pick;
+        end;
+      end;
+
+      -- Take the walk result under the epoch rule. A translation that fails
+      -- it leaves the MSHR open while it walks again.
+      if fill_q.valid then
+        m := fill_q.mshr;
+        if !fill_q.ok | fill_accept(fill_q.lag, mshr[m].set, mshr[m].ctx) then
+          mshr[m].done := true;
+          mshr[m].open := false;
+          mshr[m].ok := fill_q.ok;
+          if fill_q.ok then
+            mshr[m].lag := fill_q.lag;
+            mshr[m].store := fill_q.store;
+            undefine mshr[m].cov;
+            mshr[m].fill := !mshr[m].nofill;
+          end;
+        end;
+        undefine fill_q;
+        fill_q.valid := false;
+      end;
+    end;
+
     -- Descriptor received: epoch, filter or whole clear, ghost marks
     if inv_in != 0 then
       if batch_left = 0 then
@@ -674,7 +989,17 @@ ruleset inv_in: inv_in_t; two: boolean; any_slot: boolean do
           age_cov(fill_q.cov);
         end;
         for s: set_t do
-          age_cov(sram[s].cov);
+          for w: way_t do
+            age_cov(sram[s][w].cov);
+          end;
+        end;
+        for i: mshr_t do
+          if WINDOW = 1 & mshr[i].valid & mshr[i].done then
+            if mshr[i].ok then
+              mshr[i].lag := older(mshr[i].lag);
+              age_cov(mshr[i].cov);
+            end;
+          end;
         end;
         age_op(n1);
         age_op(n2);
@@ -697,9 +1022,20 @@ ruleset inv_in: inv_in_t; two: boolean; any_slot: boolean do
       end;
 
       for s: set_t do
-        if !isundefined(sram[s].ctx) then
-          if desc_covers(inv_in, s, sram[s].ctx) then
-            mark_cov(sram[s].cov);
+        for w: way_t do
+          if !isundefined(sram[s][w].ctx) then
+            if desc_covers(inv_in, s, sram[s][w].ctx) then
+              mark_cov(sram[s][w].cov);
+            end;
+          end;
+        end;
+      end;
+      for i: mshr_t do
+        if WINDOW = 1 & mshr[i].valid & mshr[i].done then
+          if mshr[i].ok then
+            if desc_covers(inv_in, mshr[i].set, mshr[i].ctx) then
+              mark_cov(mshr[i].cov);
+            end;
           end;
         end;
       end;
@@ -733,7 +1069,9 @@ ruleset inv_in: inv_in_t; two: boolean; any_slot: boolean do
         end;
         if !free then
           for s: set_t do
-            clear_valid(s);
+            for w: way_t do
+              clear_valid(s, w);
+            end;
           end;
           for f: filter_t do
             undefine filters[f];
@@ -741,6 +1079,13 @@ ruleset inv_in: inv_in_t; two: boolean; any_slot: boolean do
           end;
         end;
       end;
+    end;
+
+    -- The L1 takes a joined translation under its own epoch rule, with this
+    -- cycle's descriptor in effect, and would send the miss again on a drop
+    if joined then
+      assert fill_accept(mshr[join_mshr].lag, mshr[join_mshr].set, mshr[join_mshr].ctx)
+        "joined miss gets a translation that its L1 drops";
     end;
 
     -- In-flight sweeps started before a filter existed do not count for it
@@ -761,9 +1106,9 @@ ruleset inv_in: inv_in_t; two: boolean; any_slot: boolean do
 
     -- Walk and park ages for the park bound
     if PARK_CHECK = 1 then
-      for m: mshr_t do
-        if mshr[m].valid & !mshr[m].done & mshr[m].age < WALK_MAX then
-          mshr[m].age := mshr[m].age + 1;
+      for i: mshr_t do
+        if mshr[i].valid & !mshr[i].done & mshr[i].age < WALK_MAX then
+          mshr[i].age := mshr[i].age + 1;
         end;
       end;
       for i: park_index_t do
@@ -810,6 +1155,9 @@ ruleset inv_in: inv_in_t; two: boolean; any_slot: boolean do
         slot := (slot + 1) % RESERVE_PERIOD;
       end;
     end;
+    if WINDOW = 1 then
+      head_ready := next_head;
+    end;
     s1 := n1;
     s2 := n2;
     s3 := n3;
@@ -818,20 +1166,22 @@ end;
 
 -- Inputs between clock edges, sampled by S0 at the next edge. A walk
 -- result carries the new epoch only after the last descriptor of a batch.
-ruleset set: set_t; ctx: ctx_t do
+ruleset set: set_t; ctx: ctx_t; acc: acc_t do
   rule "lookup arrives"
-    !lookup_q.valid
+    !lookup_q.valid & ctx < LOOKUP_CTX
   ==>
   begin
     lookup_q.valid := true;
     lookup_q.set := set;
     lookup_q.ctx := ctx;
+    lookup_q.acc := acc;
   end;
 end;
 
 ruleset m: mshr_t; lag: 0..1 do
   rule "walk result arrives"
-    !fill_q.valid & mshr[m].valid & !(s1.valid & s1.kind = OP_FILL & s1.mshr = m)
+    WINDOW = 0
+    & !fill_q.valid & mshr[m].valid & !(s1.valid & s1.kind = OP_FILL & s1.mshr = m)
     & (lag = 1 | batch_left = 0)
     & (PARK_CHECK = 0 | (!mshr[m].done & lag = 0))
   ==>
@@ -844,6 +1194,7 @@ ruleset m: mshr_t; lag: 0..1 do
     fill_q.valid := true;
     fill_q.mshr := m;
     fill_q.lag := lag;
+    fill_q.store := true;
     if FILL_CHECK_AT_ARRIVAL = 1 then
       fill_q.checked := fill_accept(lag, mshr[m].set, mshr[m].ctx);
       if !fill_q.checked then
@@ -856,11 +1207,55 @@ ruleset m: mshr_t; lag: 0..1 do
   end;
 end;
 
+-- Window mode: a translation with or without write permission, or a fault,
+-- which is not epoch checked
+ruleset m: mshr_t; lag: 0..1; ok: boolean; store: boolean do
+  rule "walk result arrives at its MSHR"
+    WINDOW = 1
+    & !fill_q.valid & mshr[m].valid & !mshr[m].done
+    & (ok | FAULTS = 1)
+    & (ok | (lag = 0 & !store))
+    & (!store | NUM_ACC = 2)
+    & (lag = 1 | batch_left = 0 | !ok)
+  ==>
+  begin
+    fill_q.valid := true;
+    fill_q.mshr := m;
+    fill_q.lag := lag;
+    fill_q.ok := ok;
+    fill_q.store := store | NUM_ACC = 1;
+    fill_q.checked := false;
+  end;
+end;
+
+-- Window mode: forwarding abstracted to an MSHR that is done at any time
+-- after its window, or walks again after a fault
+ruleset m: mshr_t do
+  rule "MSHR answers its last waiter"
+    WINDOW = 1
+    & mshr[m].valid & mshr[m].done & !mshr[m].fill & mshr[m].settle = 0
+  ==>
+  begin
+    free_mshr(m);
+  end;
+
+  rule "MSHR walks again after a fault"
+    WINDOW = 1
+    & mshr[m].valid & mshr[m].done & !mshr[m].ok
+  ==>
+  begin
+    mshr[m].done := false;
+    undefine mshr[m].ok;
+  end;
+end;
+
 startstate
 begin
   for s: set_t do
-    vld[s] := false;
-    undefine sram[s];
+    for w: way_t do
+      vld[s][w] := false;
+      undefine sram[s][w];
+    end;
   end;
   clear_op(s1);
   clear_op(s2);
@@ -870,8 +1265,7 @@ begin
   undefine fill_q;
   fill_q.valid := false;
   for m: mshr_t do
-    undefine mshr[m];
-    mshr[m].valid := false;
+    free_mshr(m);
   end;
   for f: filter_t do
     undefine filters[f];
@@ -888,6 +1282,9 @@ begin
     park[i].valid := false;
   end;
   park_busy := false;
+  fill_ready := false;
+  undefine fill_sel;
+  head_ready := false;
   hit_lag := 0;
   batch_left := 0;
   batch_started := false;
@@ -897,8 +1294,19 @@ begin
   undefine last_ctx;
 end;
 
+-- A page is never held in two ways of its set
+invariant "two valid ways hold one page"
+  forall s: set_t do
+    forall w: way_t do
+      forall v: way_t do
+        w >= v | !vld[s][w] | !vld[s][v] | sram[s][w].ctx != sram[s][v].ctx
+      endforall
+    endforall
+  endforall;
+
 -- Progress from every reachable state
 liveness "filters retire" CHECK_PROGRESS = 0 | (!any_filter());
 liveness "batch takes effect" CHECK_PROGRESS = 0 | (hit_lag = 0);
 liveness "MSHR 0 is freed" CHECK_PROGRESS = 0 | (!mshr[0].valid);
-liveness "last MSHR is freed" CHECK_PROGRESS = 0 | (!mshr[NUM_MSHRS-1].valid);
+liveness "last MSHR is freed" CHECK_PROGRESS = 0 | NUM_MSHRS = 1 | (!mshr[NUM_MSHRS-1].valid);
+liveness "park queue drains" CHECK_PROGRESS = 0 | (PARK_CHECK = 0 & WINDOW = 0) | (!park[0].valid);
