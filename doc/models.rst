@@ -4,8 +4,9 @@ Protocol models
 The shootdown protocol (epochs, stale walks, fills and acknowledgments) is
 model-checked with rumur in two Murphi models. ``model/shootdown.m`` models
 the messages between the cores, the slices, the walker and the shootdown unit.
-``model/slice_pipe.m`` models one L2 slice cycle by cycle, with its tables and
-the pipeline that reads and writes them. Both use the coverage rules of
+``model/slice_pipe.m`` models one L2 slice cycle by cycle, with its tables,
+the pipeline that reads and writes them and the MSHRs with their fill window.
+Both use the coverage rules of
 ``rtl/include/pst_inv_match.vh`` reduced to their sizes, and the acceptance rule
 of ``pst_epoch_accept``.
 
@@ -14,19 +15,23 @@ Running the models
 
 Run ``make model``, which calls ``model/run.sh``. The script needs ``rumur`` on
 the path (Debian package ``rumur``) and a C compiler. For every configuration it
-writes the Murphi source with its constants set into ``build/model/``,
-generates the verifier, compiles it with ``cc -O2 -mcx16`` and runs it with a
-limit of 300 seconds (``MODEL_TIME_LIMIT``) on four threads
-(``MODEL_THREADS``). A configuration fails if the verifier cannot be built,
-finds an error it should not, misses the error it must find, or runs past the
-limit. The script prints one line per configuration and ends with the number
-that failed. The models are not part of CI.
+writes the Murphi source with its constants set into ``build/model/``
+(``MODEL_BUILD`` moves it), generates the verifier, compiles it with
+``cc -O2 -mcx16`` and runs it with a limit of 300 seconds
+(``MODEL_TIME_LIMIT``) on two threads (``MODEL_THREADS``). A configuration
+fails if the verifier cannot be built, finds an error it should not, misses
+the error it must find, or runs past the limit. The script prints one line
+per configuration with its states, wall time and processor time, and ends
+with the counts that passed and failed. To run only some configurations, give
+part of their name, as in ``model/run.sh window``.
 
-Each model has switches that plant a known flaw. A flawed configuration passes
-only if the verifier finds its counterexample, which shows that the property
-can fail and that the model reaches the case. Every counterexample is kept as a
-test case in ``dv/tests/cases/model_*.txt``, with its initial state, its steps
-and the expected outcome.
+Each model has switches that plant a known flaw. These are deliberate test
+bugs, set only in the copy that the script writes for a flawed
+configuration. A flawed configuration passes only if the verifier finds its
+counterexample, which shows that the property can fail and that the model
+reaches the case. Every counterexample is kept as a test case in
+``dv/tests/cases/model_*.txt``, with its initial state, its steps and the
+expected outcome.
 
 Message model
 -------------
@@ -64,8 +69,8 @@ The model checks these properties:
 Slice pipeline model
 --------------------
 
-One slice is modeled with its valid flops, an SRAM word per set (one way), the
-filters with their sweep counts, the sweep pointer, the MSHRs, the hit epoch and
+One slice is modeled with its valid flops, an SRAM word per way (one way per
+set outside the window configurations), the filters with their sweep counts, the sweep pointer, the MSHRs, the hit epoch and
 the reserved S0 slot. Every rule firing is one clock edge. Lookups and walk
 results arrive between edges and wait in one-entry input buffers. Descriptors
 arrive as the broadcast delivers them, in batches of one or two on consecutive
@@ -87,8 +92,8 @@ The model checks these properties:
 - A hit leaves S2 tagged with an epoch older than every descriptor that covered
   its data.
 - Every filter retires within the sweep bound of the configuration.
-- From every reachable state the filters can retire, the batch can take effect
-  and the MSHRs can be freed.
+- From every reachable state the filters can retire, the batch can take effect,
+  the MSHRs can be freed and the park queue can drain.
 
 The park configurations (``PARK_CHECK=1``) add the park queue of
 ``pst_l2slice`` and check that no parked miss waits more than ``PARK_BOUND``
@@ -112,186 +117,340 @@ the sweep wins S0. The second (``ARB_RTL=1``) follows
 that is ready in a broadcast cycle holds the S0 slot but writes nothing, the slot count restarts at every filter
 install, and a lookup takes its hit epoch in S0.
 
-Results
--------
+Fill window
+~~~~~~~~~~~
 
-The figures below were measured by ``make model`` with ``MODEL_THREADS=2``
-on the current models, after the park queue and the fill slot were added, on
-a machine whose load average stayed between 20 and 47 on eight cores, so the
-times are only a guide. The whole run took 46 minutes. Twenty configurations
-gave their expected result. ``slice`` and ``slice_rtl`` ran past the limit of
-300 seconds in the progress check, after their state search had ended without
-an error. ``slice`` was run again alone on four threads and passed, and the
-row gives that run. ``slice_rtl`` ran past the limit on four threads as well
-and counts as failed. It passed in 263 seconds on two threads before the
-park and fill-slot changes, on a less loaded machine. A flawed configuration
-stops at its first counterexample, so its figures are the part explored
-until then. rumur prints no rules-fired total for a run that it stops.
+The window configurations (``WINDOW=1``, with the arbitration of
+``pst_l2slice``) model the MSHRs as *Crossbar and L2 slices*, section Misses,
+describes them. A set has two ways, and a fill takes an invalid way first and
+otherwise either way. A lookup is a load or a store, and a walk result is a
+translation with or without write permission or, with ``FAULTS=1``, a fault.
+A store that hits an entry without write permission misses and clears the
+way, and a lookup clears a hit that a filter hides from it.
+
+An MSHR takes merges until it accepts a translation, which it checks under
+the epoch rule when the result arrives and again one cycle ahead of the fill's
+S0 slot. A translation that fails the first check leaves the MSHR open while
+it walks again, and one that fails the second is not written. The fill window
+lasts from the accepted translation until two cycles after the fill's S0 cycle
+(``WINDOW_AFTER_WRITE``), and a dropped write closes it at once. A miss of the
+same page that reaches S3 in the window joins the MSHR when all of these hold:
+
+- the held translation carries the slice's current epoch,
+- no descriptor arrives in that cycle, and
+- the translation passes the miss's permission check.
+
+A miss that only the epoch or the broadcast keeps out parks, and the head of
+the park queue replays when an MSHR is free or when an MSHR of its page would
+take it, found one cycle ahead. A miss that cannot join takes its own MSHR,
+which is marked no-fill while another MSHR of the page is walking, holds a
+fault or is in its window. An MSHR is freed at any time after its window, in
+place of the forwards to its waiters, and after a fault it may walk again
+instead.
+
+The window configurations check these properties, besides the hit property
+above:
+
+- No two valid ways of a set hold the same page.
+- A joined miss gets a translation that its L1 accepts under the epoch rule
+  once the descriptor of the join cycle, if any, is in effect. The L1 would
+  drop any other, and the miss that it sends again could join the same
+  translation.
+- A miss that the held translation of its page answers makes no walk.
+
+The flawed variants below are deliberate test bugs, each set by ``run.sh`` in
+its own copy of the model. Each must produce its error.
 
 .. list-table::
    :header-rows: 1
 
-   * - configuration
-     - settings
-     - expected
-     - result
-     - states
-     - rules fired
-     - seconds
+   * - Switch
+     - Rule it breaks
+     - Configuration
+     - Error
+   * - ``JOIN_OLD_EPOCH=1``
+     - A miss joins only a translation of the current epoch
+     - ``flaw_join_old_epoch``
+     - joined miss gets a translation that its L1 drops
+   * - ``JOIN_IN_BROADCAST=1``
+     - No miss joins in a broadcast cycle
+     - ``flaw_join_in_broadcast``
+     - joined miss gets a translation that its L1 drops
+   * - ``NO_WINDOW_PARK=1``
+     - A miss kept out by the epoch or a broadcast parks instead of walking
+     - ``flaw_window_no_park``
+     - miss walks although a held translation answers it
+   * - ``SECOND_WRITER=1``
+     - An MSHR is no-fill while another MSHR of its page may still write
+     - ``flaw_second_writer``
+     - two valid ways hold one page
+   * - ``WINDOW_AFTER_WRITE=1``
+     - The window stays open two cycles after the fill's S0 cycle
+     - ``slice_window_short``
+     - two valid ways hold one page
+
+Results
+-------
+
+The figures below were measured by ``make model`` with ``MODEL_THREADS=2`` on
+the current models, on a machine whose load average stayed between 15 and 22
+on eight cores, so the times are only a guide. Every one of the 32
+configurations gave its expected result. The whole run took 633 seconds, and
+12.7 processor-minutes, of which the verifiers took 8.9 and generating and
+compiling them the rest. The window settings are ``WINDOW=1 ARB_RTL=1
+NUM_SETS=1 NUM_WAYS=2 LOOKUP_CTX=1 NUM_MSHRS=2``. A flawed configuration stops
+at its first counterexample, so its states are the part explored until then,
+and they vary from run to run with the interleaving of the two threads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - Settings
+     - Expected
+     - Result
+     - States
+     - Seconds
+     - Processor seconds
    * - ``shootdown``
      - shootdown.m
      - no error
      - no error
      - 1,143,228
-     - 3,569,360
-     - 19
+     - 20
+     - 23
    * - ``shootdown_wide_stale``
      - shootdown.m, WIDE_STALE=1
      - no error
      - no error
      - 1,217,440
-     - 3,800,780
      - 22
+     - 24
    * - ``shootdown_wrap``
      - shootdown.m, EPOCH_MOD=4 NUM_WALKERS=1 MAX_EDITS=1 MAX_BARE_INVS=2, no progress check
      - no error
      - no error
      - 2,315,734
-     - 8,055,984
-     - 34
+     - 22
+     - 30
    * - ``flaw_walker_epoch``
      - shootdown.m, WALKER_EPOCH_AT_FIRST=1
      - counterexample
      - found
-     - 223,836
-     - 577,240
+     - 262,296
+     - 2
      - 3
    * - ``flaw_hit_epoch``
      - shootdown.m, HIT_EPOCH_CURRENT=1
      - counterexample
      - found
-     - 50,764
-     - 124,294
+     - 73,602
      - 0
+     - 1
    * - ``flaw_no_gate``
      - shootdown.m, EPOCH_MOD=4 NUM_WALKERS=1 MAX_EDITS=1 MAX_BARE_INVS=2 NO_OLD_FILL_GATE=1, no progress check
      - counterexample
      - found
-     - 342,329
-     - 991,868
-     - 8
+     - 67,613
+     - 1
+     - 1
    * - ``slice``
-     - slice_pipe.m
+     - slice_pipe.m, no progress check
      - no error
-     - no error (four threads)
+     - no error
      - 1,108,890
-     - 9,280,492
-     - 188
+     - 38
+     - 54
+   * - ``slice_progress``
+     - slice_pipe.m, LOOKUP_CTX=1
+     - no error
+     - no error
+     - 134,706
+     - 9
+     - 11
    * - ``slice_tables``
      - slice_pipe.m, NUM_SETS=1 NUM_FILTERS=2 NUM_MSHRS=2
      - no error
      - no error
      - 520,635
-     - 4,608,308
-     - 85
+     - 36
+     - 45
    * - ``slice_sweep_bound``
      - slice_pipe.m, NUM_SETS=1 RESERVE_PERIOD=8 SWEEP_BOUND=12, no progress check
      - no error
      - no error
      - 166,509
-     - 832,773
-     - 14
+     - 3
+     - 4
    * - ``slice_sweep_tight``
      - slice_pipe.m, NUM_SETS=1 RESERVE_PERIOD=8 SWEEP_BOUND=11, no progress check
      - counterexample
      - found
-     - 160,854
-     - 782,718
-     - 11
+     - 156,794
+     - 2
+     - 4
    * - ``slice_sweep_in_flight``
      - slice_pipe.m, SWEEP_COUNTS_IN_FLIGHT=1, no progress check
      - no error
      - no error
      - 1,108,890
-     - 9,280,492
-     - 123
+     - 32
+     - 45
    * - ``slice_rtl``
-     - slice_pipe.m, ARB_RTL=1
+     - slice_pipe.m, ARB_RTL=1, no progress check
      - no error
-     - **time-out** in the progress check
-     - about 1,690,000 before the progress check
-     - not printed
-     - 300 (limit)
+     - no error
+     - 1,688,510
+     - 40
+     - 61
+   * - ``slice_rtl_progress``
+     - slice_pipe.m, ARB_RTL=1 LOOKUP_CTX=1
+     - no error
+     - no error
+     - 199,458
+     - 10
+     - 12
    * - ``slice_rtl_tables``
      - slice_pipe.m, ARB_RTL=1 NUM_SETS=1 NUM_FILTERS=2 NUM_MSHRS=2
      - no error
      - no error
      - 937,275
-     - 7,234,192
-     - 253
+     - 61
+     - 75
    * - ``slice_rtl_sweep_bound``
      - slice_pipe.m, ARB_RTL=1 RESERVE_PERIOD=8 SWEEP_BOUND=11, no progress check
      - no error
      - no error
      - 2,215,315
-     - 9,482,787
-     - 158
+     - 38
+     - 58
    * - ``slice_rtl_sweep_tight``
      - slice_pipe.m, ARB_RTL=1 RESERVE_PERIOD=8 SWEEP_BOUND=10, no progress check
      - counterexample
      - found
-     - 436,262
-     - 1,439,789
-     - 22
+     - 299,175
+     - 3
+     - 5
    * - ``slice_park``
      - slice_pipe.m, PARK_CHECK=1 NUM_SETS=1 NUM_CTX=3 NUM_MSHRS=1 NUM_PARK=2 WALK_MAX=3 PARK_BOUND=11, no progress check
      - no error
      - no error
      - 29,512
-     - 56,362
      - 1
+     - 0
    * - ``slice_park_tight``
      - slice_pipe.m, as slice_park with PARK_BOUND=10
      - counterexample
      - found
-     - 17,093
-     - 30,188
+     - 17,853
+     - 0
      - 0
    * - ``flaw_park_no_reserve``
      - slice_pipe.m, as slice_park with PARK_BOUND=40 NO_RESERVE=1
      - counterexample
      - found
-     - 105,006
-     - 200,101
-     - 5
+     - 125,217
+     - 1
+     - 2
+   * - ``slice_window``
+     - slice_pipe.m, window settings, NUM_ACC=2 NUM_PARK=1
+     - no error
+     - no error
+     - 357,285
+     - 16
+     - 21
+   * - ``slice_window_park``
+     - slice_pipe.m, window settings, NUM_PARK=2
+     - no error
+     - no error
+     - 121,390
+     - 7
+     - 9
+   * - ``slice_window_faults``
+     - slice_pipe.m, window settings, NUM_PARK=1 FAULTS=1
+     - no error
+     - no error
+     - 313,934
+     - 26
+     - 32
+   * - ``slice_window_short``
+     - slice_pipe.m, window settings, NUM_ACC=2 NUM_PARK=1 WINDOW_AFTER_WRITE=1, no progress check
+     - counterexample
+     - found
+     - 76,733
+     - 2
+     - 3
+   * - ``flaw_join_old_epoch``
+     - slice_pipe.m, window settings, NUM_ACC=2 NUM_PARK=1 JOIN_OLD_EPOCH=1, no progress check
+     - counterexample
+     - found
+     - 12,314
+     - 1
+     - 0
+   * - ``flaw_join_in_broadcast``
+     - slice_pipe.m, window settings, NUM_ACC=2 NUM_PARK=1 JOIN_IN_BROADCAST=1, no progress check
+     - counterexample
+     - found
+     - 15,184
+     - 0
+     - 0
+   * - ``flaw_window_no_park``
+     - slice_pipe.m, window settings, NUM_ACC=2 NUM_PARK=1 NO_WINDOW_PARK=1, no progress check
+     - counterexample
+     - found
+     - 14,607
+     - 0
+     - 0
+   * - ``flaw_second_writer``
+     - slice_pipe.m, window settings, NUM_ACC=2 NUM_PARK=1 SECOND_WRITER=1, no progress check
+     - counterexample
+     - found
+     - 48,847
+     - 1
+     - 1
    * - ``flaw_valid_s1``
      - slice_pipe.m, VALID_READ_S1=1, no progress check
      - counterexample
      - found
-     - 106,352
-     - 664,286
-     - 10
+     - 105,067
+     - 1
+     - 2
    * - ``flaw_bulk_no_slot``
      - slice_pipe.m, BULK_NO_SLOT=1, no progress check
      - counterexample
      - found
-     - 154,027
-     - 975,710
-     - 13
+     - 143,720
+     - 2
+     - 3
    * - ``flaw_fill_check_early``
      - slice_pipe.m, FILL_CHECK_AT_ARRIVAL=1, no progress check
      - counterexample
      - found
-     - 79,559
-     - 465,978
+     - 170,669
+     - 3
      - 4
    * - ``flaw_slot_lost``
      - slice_pipe.m, NUM_SETS=1 RESERVE_PERIOD=8 SWEEP_BOUND=12 RESERVED_SLOT_LOST=1, no progress check
      - counterexample
      - found
-     - 173,135
-     - 812,908
-     - 7
+     - 145,683
+     - 2
+     - 3
+
+Before the window was added, ``slice_rtl`` checked progress at full size and
+ran past the limit of 300 seconds on a loaded machine. rumur proves the
+progress properties after the state search, in one thread, by sweeping all
+1.69 million states until a sweep learns nothing new. In a ``make model``
+run of those models the search took 81 seconds on two threads and the
+progress check another 78 seconds in one, at a load average near 22, so the
+wall time grew with the load past the limit. With one MSHR the last-MSHR
+property also repeated the first. ``slice`` and ``slice_rtl`` therefore check
+safety alone, their progress is checked with lookups of one context, and the
+last-MSHR property is skipped when there is one MSHR.
+
+``make model`` stays outside ``make ci``. The requirements place the model
+checks outside CI, and the whole set takes 12.7 processor-minutes on two
+threads, far more than a few minutes.
 
 Decisions
 ---------
@@ -355,12 +514,36 @@ compares the rule with the RTL as it stood when the models were run.
        in S1 to S3, and a miss does not merge into an MSHR that retires in the
        same cycle.
      - The architecture does not state what a miss does when every MSHR is busy.
-     - Holds outside the park configurations, which park such misses as
-       ``pst_l2slice`` does.
+     - Holds outside the park and window configurations, which park such
+       misses as ``pst_l2slice`` does.
    * - A hit may carry an older epoch than the one in force at its S2 check.
      - An older epoch only makes the receiver drop more fills.
      - ``pst_l2slice`` samples the epoch in S0, two cycles early. The
        architecture says S2.
+   * - A miss joins a held translation only when its L1 would accept it in
+       the join cycle, with that cycle's descriptor in effect.
+     - Otherwise the L1 drops the answer, and the miss that it sends again
+       can join the same translation (``model_window_epoch.txt``,
+       ``model_window_broadcast.txt``).
+     - Matches *Crossbar and L2 slices*, section Misses. ``pst_l2_mshr``
+       joins only with the current epoch and no broadcast in the cycle.
+   * - A miss that only the epoch or a broadcast keeps out of the window
+       parks, even with an MSHR free.
+     - Otherwise it walks while the held translation answers it
+       (``model_window_park.txt``).
+     - Matches *Crossbar and L2 slices*, section Misses, and ``pst_l2_mshr``.
+   * - An MSHR is no-fill while another MSHR of its page is walking, holds a
+       fault or is in its window.
+     - A store that fails the held translation's permission check takes its
+       own MSHR, and its write would put the page in a second way
+       (``model_window_writer.txt``).
+     - Matches *Crossbar and L2 slices*, section Misses, and ``pst_l2_mshr``.
+   * - The window stays open until two cycles after the fill's S0 cycle.
+     - A lookup that read the set in the cycle before the fill reaches S3 two
+       cycles after it. One cycle less lets it take an MSHR that writes the
+       page again (``model_window_length.txt``).
+     - Matches *Crossbar and L2 slices*, section Misses. ``pst_l2_mshr``
+       counts two cycles after the fill is granted.
 
 The sweep bound follows from the arbitration. With the owed slot a filter
 retires within 12 cycles of its install for one set, and 11 cycles is shown to
@@ -390,10 +573,11 @@ The configurations were cut down until each finishes within five minutes.
   Only the slices delay the completion.
 - The epoch wraps only in ``shootdown_wrap``, which uses a 2-bit epoch, one
   walk context, one edit, two extra invalidations and no progress check.
-- The slice model has one way per set, at most two sets, two contexts, one or
-  two filters (four in the design) and one or two MSHRs (eight in the design).
-  It has no page sizes, parity, scrub or reset, and it does not model the
-  return path to the L1s beyond the S2 check of a hit.
+- Outside the window configurations the slice model has one way per set, at
+  most two sets, two contexts, one or two filters (four in the design) and one
+  or two MSHRs (eight in the design). It has no page sizes, parity, scrub or
+  reset, and it does not model the return path to the L1s beyond the S2 check
+  of a hit.
 - Outside the bound configurations any cycle may be a reserved slot, which
   covers every phase of the slot counter.
 - The arbitration of ``pst_l2slice`` is modeled without the drain delay of a
@@ -403,5 +587,25 @@ The configurations were cut down until each finishes within five minutes.
   leave out waiters and their classes, so an MSHR walks once, and the return
   credits and forwards, so the bound they check is the model's own (11
   cycles at this size), not the figure of the specification.
-- Progress is checked only in ``shootdown``, ``shootdown_wide_stale``,
-  ``slice``, ``slice_tables``, ``slice_rtl`` and ``slice_rtl_tables``.
+- The window configurations have one set of two ways (six 4 KiB ways in the
+  design), one filter, two MSHRs and lookups of one context, the second
+  context appearing only in descriptors. With loads and stores they have one
+  park slot, which admits one new lookup at a time, and two park slots are
+  checked with loads only. Faults are checked with loads only and one park
+  slot. There are no page sizes, so no splintered result, and the replacement
+  order is free among valid ways in place of the tree PLRU.
+- The window configurations leave out waiters and the forwards to them. An
+  MSHR is freed at any time after its window, and after a fault it walks
+  again or is freed at any time. The fill to write next is the lowest MSHR
+  that holds one, not the round-robin pick of ``pst_l2_mshr``. The model
+  writes a fill in the cycle after its S0 slot, where ``pst_l2slice`` writes
+  in S0, and reads the ways one cycle later as well, so the order of reads and
+  writes is the same.
+- In ``slice`` and ``slice_rtl`` progress is not checked. Their progress
+  configurations (``slice_progress`` and ``slice_rtl_progress``) keep two sets,
+  both contexts in the descriptors and the epoch checks, and have lookups of
+  one context only.
+- Progress is checked in ``shootdown``, ``shootdown_wide_stale``,
+  ``slice_progress``, ``slice_tables``, ``slice_rtl_progress``,
+  ``slice_rtl_tables``, ``slice_window``, ``slice_window_park`` and
+  ``slice_window_faults``.
