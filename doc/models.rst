@@ -193,10 +193,10 @@ Results
 -------
 
 The figures below were measured by ``make model`` with ``MODEL_THREADS=2`` on
-the current models, on a machine whose load average stayed between 15 and 22
+the current models, on a machine whose load average stayed between 15 and 19
 on eight cores, so the times are only a guide. Every one of the 32
-configurations gave its expected result. The whole run took 633 seconds, and
-12.7 processor-minutes, of which the verifiers took 8.9 and generating and
+configurations gave its expected result. The whole run took 513 seconds and
+11.2 processor-minutes, of which the verifiers took 8.1 and generating and
 compiling them the rest. The window settings are ``WINDOW=1 ARB_RTL=1
 NUM_SETS=1 NUM_WAYS=2 LOOKUP_CTX=1 NUM_MSHRS=2``. A flawed configuration stops
 at its first counterexample, so its states are the part explored until then,
@@ -217,50 +217,50 @@ and they vary from run to run with the interleaving of the two threads.
      - no error
      - no error
      - 1,143,228
-     - 20
-     - 23
+     - 17
+     - 22
    * - ``shootdown_wide_stale``
      - shootdown.m, WIDE_STALE=1
      - no error
      - no error
      - 1,217,440
-     - 22
-     - 24
+     - 16
+     - 21
    * - ``shootdown_wrap``
      - shootdown.m, EPOCH_MOD=4 NUM_WALKERS=1 MAX_EDITS=1 MAX_BARE_INVS=2, no progress check
      - no error
      - no error
      - 2,315,734
-     - 22
-     - 30
+     - 12
+     - 21
    * - ``flaw_walker_epoch``
      - shootdown.m, WALKER_EPOCH_AT_FIRST=1
      - counterexample
      - found
-     - 262,296
-     - 2
-     - 3
+     - 173,100
+     - 1
+     - 1
    * - ``flaw_hit_epoch``
      - shootdown.m, HIT_EPOCH_CURRENT=1
      - counterexample
      - found
-     - 73,602
-     - 0
+     - 156,660
+     - 1
      - 1
    * - ``flaw_no_gate``
      - shootdown.m, EPOCH_MOD=4 NUM_WALKERS=1 MAX_EDITS=1 MAX_BARE_INVS=2 NO_OLD_FILL_GATE=1, no progress check
      - counterexample
      - found
-     - 67,613
-     - 1
-     - 1
+     - 676,187
+     - 3
+     - 6
    * - ``slice``
      - slice_pipe.m, no progress check
      - no error
      - no error
      - 1,108,890
-     - 38
-     - 54
+     - 28
+     - 49
    * - ``slice_progress``
      - slice_pipe.m, LOOKUP_CTX=1
      - no error
@@ -273,8 +273,8 @@ and they vary from run to run with the interleaving of the two threads.
      - no error
      - no error
      - 520,635
-     - 36
-     - 45
+     - 29
+     - 38
    * - ``slice_sweep_bound``
      - slice_pipe.m, NUM_SETS=1 RESERVE_PERIOD=8 SWEEP_BOUND=12, no progress check
      - no error
@@ -286,7 +286,7 @@ and they vary from run to run with the interleaving of the two threads.
      - slice_pipe.m, NUM_SETS=1 RESERVE_PERIOD=8 SWEEP_BOUND=11, no progress check
      - counterexample
      - found
-     - 156,794
+     - 155,155
      - 2
      - 4
    * - ``slice_sweep_in_flight``
@@ -294,41 +294,41 @@ and they vary from run to run with the interleaving of the two threads.
      - no error
      - no error
      - 1,108,890
-     - 32
-     - 45
+     - 21
+     - 39
    * - ``slice_rtl``
      - slice_pipe.m, ARB_RTL=1, no progress check
      - no error
      - no error
      - 1,688,510
-     - 40
-     - 61
+     - 26
+     - 50
    * - ``slice_rtl_progress``
      - slice_pipe.m, ARB_RTL=1 LOOKUP_CTX=1
      - no error
      - no error
      - 199,458
+     - 7
      - 10
-     - 12
    * - ``slice_rtl_tables``
      - slice_pipe.m, ARB_RTL=1 NUM_SETS=1 NUM_FILTERS=2 NUM_MSHRS=2
      - no error
      - no error
      - 937,275
-     - 61
-     - 75
+     - 52
+     - 68
    * - ``slice_rtl_sweep_bound``
      - slice_pipe.m, ARB_RTL=1 RESERVE_PERIOD=8 SWEEP_BOUND=11, no progress check
      - no error
      - no error
      - 2,215,315
-     - 38
-     - 58
+     - 43
+     - 64
    * - ``slice_rtl_sweep_tight``
      - slice_pipe.m, ARB_RTL=1 RESERVE_PERIOD=8 SWEEP_BOUND=10, no progress check
      - counterexample
      - found
-     - 299,175
+     - 313,854
      - 3
      - 5
    * - ``slice_park``
@@ -336,20 +336,20 @@ and they vary from run to run with the interleaving of the two threads.
      - no error
      - no error
      - 29,512
-     - 1
+     - 0
      - 0
    * - ``slice_park_tight``
      - slice_pipe.m, as slice_park with PARK_BOUND=10
      - counterexample
      - found
-     - 17,853
+     - 18,083
      - 0
      - 0
    * - ``flaw_park_no_reserve``
      - slice_pipe.m, as slice_park with PARK_BOUND=40 NO_RESERVE=1
      - counterexample
      - found
-     - 125,217
+     - 121,273
      - 1
      - 2
    * - ``slice_window``
@@ -371,69 +371,69 @@ and they vary from run to run with the interleaving of the two threads.
      - no error
      - no error
      - 313,934
-     - 26
-     - 32
+     - 17
+     - 21
    * - ``slice_window_short``
      - slice_pipe.m, window settings, NUM_ACC=2 NUM_PARK=1 WINDOW_AFTER_WRITE=1, no progress check
      - counterexample
      - found
-     - 76,733
+     - 124,039
      - 2
      - 3
    * - ``flaw_join_old_epoch``
      - slice_pipe.m, window settings, NUM_ACC=2 NUM_PARK=1 JOIN_OLD_EPOCH=1, no progress check
      - counterexample
      - found
-     - 12,314
-     - 1
+     - 12,531
+     - 0
      - 0
    * - ``flaw_join_in_broadcast``
      - slice_pipe.m, window settings, NUM_ACC=2 NUM_PARK=1 JOIN_IN_BROADCAST=1, no progress check
      - counterexample
      - found
-     - 15,184
-     - 0
+     - 12,083
+     - 1
      - 0
    * - ``flaw_window_no_park``
      - slice_pipe.m, window settings, NUM_ACC=2 NUM_PARK=1 NO_WINDOW_PARK=1, no progress check
      - counterexample
      - found
-     - 14,607
+     - 11,718
      - 0
      - 0
    * - ``flaw_second_writer``
      - slice_pipe.m, window settings, NUM_ACC=2 NUM_PARK=1 SECOND_WRITER=1, no progress check
      - counterexample
      - found
-     - 48,847
+     - 48,348
      - 1
      - 1
    * - ``flaw_valid_s1``
      - slice_pipe.m, VALID_READ_S1=1, no progress check
      - counterexample
      - found
-     - 105,067
+     - 94,355
      - 1
      - 2
    * - ``flaw_bulk_no_slot``
      - slice_pipe.m, BULK_NO_SLOT=1, no progress check
      - counterexample
      - found
-     - 143,720
+     - 146,564
      - 2
-     - 3
+     - 4
    * - ``flaw_fill_check_early``
      - slice_pipe.m, FILL_CHECK_AT_ARRIVAL=1, no progress check
      - counterexample
      - found
-     - 170,669
+     - 147,801
      - 3
-     - 4
+     - 3
    * - ``flaw_slot_lost``
      - slice_pipe.m, NUM_SETS=1 RESERVE_PERIOD=8 SWEEP_BOUND=12 RESERVED_SLOT_LOST=1, no progress check
      - counterexample
      - found
-     - 145,683
+     - 155,599
      - 2
      - 3
 
@@ -449,8 +449,8 @@ safety alone, their progress is checked with lookups of one context, and the
 last-MSHR property is skipped when there is one MSHR.
 
 ``make model`` stays outside ``make ci``. The requirements place the model
-checks outside CI, and the whole set takes 12.7 processor-minutes on two
-threads, far more than a few minutes.
+checks outside CI, and the whole set takes 11.2 processor-minutes on two
+threads, too long to add to every CI run.
 
 Decisions
 ---------
