@@ -193,10 +193,10 @@ Results
 -------
 
 The figures below were measured by ``make model`` with ``MODEL_THREADS=2`` on
-the current models, on a machine whose load average stayed between 15 and 19
-on eight cores, so the times are only a guide. Every one of the 32
-configurations gave its expected result. The whole run took 513 seconds and
-11.2 processor-minutes, of which the verifiers took 8.1 and generating and
+the current models, on a machine whose load average stayed between 9 and 14
+on eight cores, so the times are only a guide. Every one of the 34
+configurations gave its expected result. The whole run took 609 seconds and
+14.4 processor-minutes, of which the verifiers took 10.8 and generating and
 compiling them the rest. The window settings are ``WINDOW=1 ARB_RTL=1
 NUM_SETS=1 NUM_WAYS=2 LOOKUP_CTX=1 NUM_MSHRS=2``. A flawed configuration stops
 at its first counterexample, so its states are the part explored until then,
@@ -217,76 +217,76 @@ and they vary from run to run with the interleaving of the two threads.
      - no error
      - no error
      - 1,143,228
-     - 17
-     - 22
+     - 15
+     - 21
    * - ``shootdown_wide_stale``
      - shootdown.m, WIDE_STALE=1
      - no error
      - no error
      - 1,217,440
-     - 16
-     - 21
+     - 15
+     - 20
    * - ``shootdown_wrap``
      - shootdown.m, EPOCH_MOD=4 NUM_WALKERS=1 MAX_EDITS=1 MAX_BARE_INVS=2, no progress check
      - no error
      - no error
      - 2,315,734
-     - 12
+     - 11
      - 21
    * - ``flaw_walker_epoch``
      - shootdown.m, WALKER_EPOCH_AT_FIRST=1
      - counterexample
      - found
-     - 173,100
+     - 259,173
      - 1
-     - 1
+     - 2
    * - ``flaw_hit_epoch``
      - shootdown.m, HIT_EPOCH_CURRENT=1
      - counterexample
      - found
-     - 156,660
-     - 1
-     - 1
+     - 39,113
+     - 0
+     - 0
    * - ``flaw_no_gate``
      - shootdown.m, EPOCH_MOD=4 NUM_WALKERS=1 MAX_EDITS=1 MAX_BARE_INVS=2 NO_OLD_FILL_GATE=1, no progress check
      - counterexample
      - found
-     - 676,187
+     - 553,626
      - 3
-     - 6
+     - 4
    * - ``slice``
      - slice_pipe.m, no progress check
      - no error
      - no error
      - 1,108,890
-     - 28
-     - 49
+     - 21
+     - 41
    * - ``slice_progress``
      - slice_pipe.m, LOOKUP_CTX=1
      - no error
      - no error
      - 134,706
-     - 9
-     - 11
+     - 5
+     - 7
    * - ``slice_tables``
      - slice_pipe.m, NUM_SETS=1 NUM_FILTERS=2 NUM_MSHRS=2
      - no error
      - no error
      - 520,635
-     - 29
-     - 38
+     - 25
+     - 34
    * - ``slice_sweep_bound``
      - slice_pipe.m, NUM_SETS=1 RESERVE_PERIOD=8 SWEEP_BOUND=12, no progress check
      - no error
      - no error
      - 166,509
-     - 3
+     - 2
      - 4
    * - ``slice_sweep_tight``
      - slice_pipe.m, NUM_SETS=1 RESERVE_PERIOD=8 SWEEP_BOUND=11, no progress check
      - counterexample
      - found
-     - 155,155
+     - 149,683
      - 2
      - 4
    * - ``slice_sweep_in_flight``
@@ -294,43 +294,43 @@ and they vary from run to run with the interleaving of the two threads.
      - no error
      - no error
      - 1,108,890
-     - 21
-     - 39
+     - 28
+     - 55
    * - ``slice_rtl``
      - slice_pipe.m, ARB_RTL=1, no progress check
      - no error
      - no error
      - 1,688,510
-     - 26
-     - 50
+     - 34
+     - 68
    * - ``slice_rtl_progress``
      - slice_pipe.m, ARB_RTL=1 LOOKUP_CTX=1
      - no error
      - no error
      - 199,458
-     - 7
      - 10
+     - 13
    * - ``slice_rtl_tables``
      - slice_pipe.m, ARB_RTL=1 NUM_SETS=1 NUM_FILTERS=2 NUM_MSHRS=2
      - no error
      - no error
      - 937,275
-     - 52
-     - 68
+     - 47
+     - 65
    * - ``slice_rtl_sweep_bound``
      - slice_pipe.m, ARB_RTL=1 RESERVE_PERIOD=8 SWEEP_BOUND=11, no progress check
      - no error
      - no error
      - 2,215,315
-     - 43
-     - 64
+     - 27
+     - 52
    * - ``slice_rtl_sweep_tight``
      - slice_pipe.m, ARB_RTL=1 RESERVE_PERIOD=8 SWEEP_BOUND=10, no progress check
      - counterexample
      - found
-     - 313,854
-     - 3
-     - 5
+     - 363,556
+     - 4
+     - 7
    * - ``slice_park``
      - slice_pipe.m, PARK_CHECK=1 NUM_SETS=1 NUM_CTX=3 NUM_MSHRS=1 NUM_PARK=2 WALK_MAX=3 PARK_BOUND=11, no progress check
      - no error
@@ -342,14 +342,14 @@ and they vary from run to run with the interleaving of the two threads.
      - slice_pipe.m, as slice_park with PARK_BOUND=10
      - counterexample
      - found
-     - 18,083
+     - 18,693
      - 0
      - 0
    * - ``flaw_park_no_reserve``
      - slice_pipe.m, as slice_park with PARK_BOUND=40 NO_RESERVE=1
      - counterexample
      - found
-     - 121,273
+     - 119,648
      - 1
      - 2
    * - ``slice_window``
@@ -357,85 +357,99 @@ and they vary from run to run with the interleaving of the two threads.
      - no error
      - no error
      - 357,285
-     - 16
-     - 21
+     - 19
+     - 27
    * - ``slice_window_park``
      - slice_pipe.m, window settings, NUM_PARK=2
      - no error
      - no error
      - 121,390
-     - 7
-     - 9
+     - 10
+     - 13
+   * - ``slice_window_pages``
+     - slice_pipe.m, window settings, LOOKUP_CTX=2 NUM_PARK=1
+     - no error
+     - no error
+     - 557,103
+     - 48
+     - 67
    * - ``slice_window_faults``
+     - slice_pipe.m, window settings, NUM_ACC=2 NUM_PARK=1 FAULTS=1, no progress check
+     - no error
+     - no error
+     - 1,895,805
+     - 38
+     - 76
+   * - ``slice_window_faults_progress``
      - slice_pipe.m, window settings, NUM_PARK=1 FAULTS=1
      - no error
      - no error
      - 313,934
-     - 17
-     - 21
+     - 16
+     - 22
    * - ``slice_window_short``
      - slice_pipe.m, window settings, NUM_ACC=2 NUM_PARK=1 WINDOW_AFTER_WRITE=1, no progress check
      - counterexample
      - found
-     - 124,039
-     - 2
+     - 112,253
+     - 1
      - 3
    * - ``flaw_join_old_epoch``
      - slice_pipe.m, window settings, NUM_ACC=2 NUM_PARK=1 JOIN_OLD_EPOCH=1, no progress check
      - counterexample
      - found
-     - 12,531
+     - 15,482
      - 0
      - 0
    * - ``flaw_join_in_broadcast``
      - slice_pipe.m, window settings, NUM_ACC=2 NUM_PARK=1 JOIN_IN_BROADCAST=1, no progress check
      - counterexample
      - found
-     - 12,083
-     - 1
+     - 12,907
+     - 0
      - 0
    * - ``flaw_window_no_park``
      - slice_pipe.m, window settings, NUM_ACC=2 NUM_PARK=1 NO_WINDOW_PARK=1, no progress check
      - counterexample
      - found
-     - 11,718
+     - 11,836
      - 0
      - 0
    * - ``flaw_second_writer``
      - slice_pipe.m, window settings, NUM_ACC=2 NUM_PARK=1 SECOND_WRITER=1, no progress check
      - counterexample
      - found
-     - 48,348
+     - 59,669
      - 1
-     - 1
+     - 2
    * - ``flaw_valid_s1``
      - slice_pipe.m, VALID_READ_S1=1, no progress check
      - counterexample
      - found
-     - 94,355
-     - 1
+     - 105,896
      - 2
+     - 3
    * - ``flaw_bulk_no_slot``
      - slice_pipe.m, BULK_NO_SLOT=1, no progress check
      - counterexample
      - found
-     - 146,564
+     - 157,237
      - 2
      - 4
    * - ``flaw_fill_check_early``
      - slice_pipe.m, FILL_CHECK_AT_ARRIVAL=1, no progress check
      - counterexample
      - found
-     - 147,801
-     - 3
-     - 3
+     - 172,172
+     - 4
+     - 7
    * - ``flaw_slot_lost``
      - slice_pipe.m, NUM_SETS=1 RESERVE_PERIOD=8 SWEEP_BOUND=12 RESERVED_SLOT_LOST=1, no progress check
      - counterexample
      - found
-     - 155,599
+     - 163,052
      - 2
-     - 3
+     - 4
 
 Before the window was added, ``slice_rtl`` checked progress at full size and
 ran past the limit of 300 seconds on a loaded machine. rumur proves the
@@ -449,7 +463,7 @@ safety alone, their progress is checked with lookups of one context, and the
 last-MSHR property is skipped when there is one MSHR.
 
 ``make model`` stays outside ``make ci``. The requirements place the model
-checks outside CI, and the whole set takes 11.2 processor-minutes on two
+checks outside CI, and the whole set takes 14.4 processor-minutes on two
 threads, too long to add to every CI run.
 
 Decisions
@@ -588,12 +602,13 @@ The configurations were cut down until each finishes within five minutes.
   credits and forwards, so the bound they check is the model's own (11
   cycles at this size), not the figure of the specification.
 - The window configurations have one set of two ways (six 4 KiB ways in the
-  design), one filter, two MSHRs and lookups of one context, the second
-  context appearing only in descriptors. With loads and stores they have one
-  park slot, which admits one new lookup at a time, and two park slots are
-  checked with loads only. Faults are checked with loads only and one park
-  slot. There are no page sizes, so no splintered result, and the replacement
-  order is free among valid ways in place of the tree PLRU.
+  design), one filter and two MSHRs. Their lookups use one context, the
+  second appearing only in descriptors, except in ``slice_window_pages``,
+  where two pages share the set. With loads and stores they have one park
+  slot, which admits one new lookup at a time, and two park slots and two
+  pages are checked with loads only. Progress with faults is checked with
+  loads only. There are no page sizes, so no splintered result, and the
+  replacement order is free among valid ways in place of the tree PLRU.
 - The window configurations leave out waiters and the forwards to them. An
   MSHR is freed at any time after its window, and after a fault it walks
   again or is freed at any time. The fill to write next is the lowest MSHR
@@ -607,5 +622,5 @@ The configurations were cut down until each finishes within five minutes.
   one context only.
 - Progress is checked in ``shootdown``, ``shootdown_wide_stale``,
   ``slice_progress``, ``slice_tables``, ``slice_rtl_progress``,
-  ``slice_rtl_tables``, ``slice_window``, ``slice_window_park`` and
-  ``slice_window_faults``.
+  ``slice_rtl_tables``, ``slice_window``, ``slice_window_park``,
+  ``slice_window_pages`` and ``slice_window_faults_progress``.

@@ -132,7 +132,9 @@ check flaw_park_no_reserve slice_pipe.m "parked miss waits past its bound" \
 window="WINDOW=1 ARB_RTL=1 NUM_SETS=1 NUM_WAYS=2 LOOKUP_CTX=1 NUM_MSHRS=2"
 check slice_window slice_pipe.m pass $window NUM_ACC=2 NUM_PARK=1
 check slice_window_park slice_pipe.m pass $window NUM_PARK=2
-check slice_window_faults slice_pipe.m pass $window NUM_PARK=1 FAULTS=1
+check slice_window_pages slice_pipe.m pass $window LOOKUP_CTX=2 NUM_PARK=1
+check slice_window_faults slice_pipe.m pass $window NUM_ACC=2 NUM_PARK=1 FAULTS=1 CHECK_PROGRESS=0
+check slice_window_faults_progress slice_pipe.m pass $window NUM_PARK=1 FAULTS=1
 check slice_window_short slice_pipe.m "two valid ways hold one page" \
   $window NUM_ACC=2 NUM_PARK=1 WINDOW_AFTER_WRITE=1 CHECK_PROGRESS=0
 

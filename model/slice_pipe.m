@@ -8,10 +8,6 @@ const
   NUM_MSHRS: 1;
   CHECK_PROGRESS: 1;
 
-  -- Ghost fields of the epoch checks. A run for progress alone leaves them
-  -- out, as nothing but the checks reads them.
-  GHOSTS: 1;
-
   -- Contexts that lookups use, the others only appear in descriptors
   LOOKUP_CTX: NUM_CTX;
 
@@ -457,7 +453,7 @@ end;
 
 procedure mark_cov(var cov: age_epoch_t);
 begin
-  if GHOSTS = 1 & isundefined(cov) then
+  if isundefined(cov) then
     cov := 0;
   end;
 end;
@@ -909,7 +905,7 @@ ruleset inv_in: inv_in_t; two: boolean; any_slot: boolean; victim: way_t do
       n1.ctx := park[0].ctx;
       n1.acc := park[0].acc;
       n1.replay := true;
-      if ARB_RTL = 1 & GHOSTS = 1 then
+      if ARB_RTL = 1 then
         n1.ep := hit_lag;
       end;
       park_busy := true;
@@ -920,7 +916,7 @@ ruleset inv_in: inv_in_t; two: boolean; any_slot: boolean; victim: way_t do
       n1.ctx := lookup_q.ctx;
       n1.acc := lookup_q.acc;
       n1.replay := false;
-      if ARB_RTL = 1 & GHOSTS = 1 then
+      if ARB_RTL = 1 then
         n1.ep := hit_lag;
       end;
       undefine lookup_q;
