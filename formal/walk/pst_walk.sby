@@ -4,21 +4,24 @@ once_one once
 bound_one bound
 
 [options]
-owned: mode prove
-once: mode prove
-bound: mode bmc
-bound: depth 60
+mode prove
+bound: depth 8
 
 [engines]
 owned: abc pdr
 once: abc pdr
-bound: abc bmc3
+bound: smtbmc yices
+bound: abc pdr
 
 [script]
-read_verilog -sv -formal -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv
+~bound: read_verilog -sv -formal -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv
 once: chparam -set CHECK 1 pst_walk_formal
-bound: chparam -set CHECK 2 pst_walk_formal
+bound: read_slang -DPST_WALK_INTERNAL -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv --top pst_walk_formal -G CHECK=2
 prep -top pst_walk_formal
+bound: memory_map
+bound: flatten
+bound: techmap t:$shiftx
+bound: setundef -anyseq
 async2sync
 setundef -init -zero
 

@@ -106,7 +106,7 @@ module pst_walk_formal (
 
   always @(*) begin
     for (cut_i = 0; cut_i < NUM_SLICES; cut_i = cut_i + 1)
-      wreq[cut_i*WREQ_W+:WREQ_W] = pst_cut_request(wreq_free[cut_i*REQ_FREE_W+:REQ_FREE_W]);
+    wreq[cut_i*WREQ_W+:WREQ_W] = pst_cut_request(wreq_free[cut_i*REQ_FREE_W+:REQ_FREE_W]);
 
     rd_rsp_data = {DESC_W{1'b0}};
     rd_rsp_data[11:0] = rd_rsp_free[11:0];
@@ -327,21 +327,24 @@ module pst_walk_formal (
   reg [NUM_SLICES*NUM_IDS-1:0] pend_q;
   reg [NUM_SLICES*NUM_IDS-1:0] done_q;
   wire [NUM_SLICES-1:0] req_take = wreq_valid & wreq_ready;
-  integer slice_i;
+  integer pend_i;
+  integer take_i;
+  integer reuse_i;
+  integer check_i;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_q <= {(NUM_SLICES * NUM_IDS) {1'b0}};
       done_q <= {(NUM_SLICES * NUM_IDS) {1'b0}};
     end else begin
-      for (slice_i = 0; slice_i < NUM_SLICES; slice_i = slice_i + 1) begin
-        if (wrsp_valid[slice_i]) begin
-          pend_q[slice_i*NUM_IDS+wrsp_mshr] <= 1'b0;
-          done_q[slice_i*NUM_IDS+wrsp_mshr] <= 1'b1;
+      for (pend_i = 0; pend_i < NUM_SLICES; pend_i = pend_i + 1) begin
+        if (wrsp_valid[pend_i]) begin
+          pend_q[pend_i*NUM_IDS+wrsp_mshr] <= 1'b0;
+          done_q[pend_i*NUM_IDS+wrsp_mshr] <= 1'b1;
         end
-        if (req_take[slice_i]) begin
-          pend_q[slice_i*NUM_IDS+wreq[slice_i*WREQ_W+MREQ_MQID_LSB+:MSHR_ID_W]] <= 1'b1;
-          done_q[slice_i*NUM_IDS+wreq[slice_i*WREQ_W+MREQ_MQID_LSB+:MSHR_ID_W]] <= 1'b0;
+        if (req_take[pend_i]) begin
+          pend_q[pend_i*NUM_IDS+wreq[pend_i*WREQ_W+MREQ_MQID_LSB+:MSHR_ID_W]] <= 1'b1;
+          done_q[pend_i*NUM_IDS+wreq[pend_i*WREQ_W+MREQ_MQID_LSB+:MSHR_ID_W]] <= 1'b0;
         end
       end
     end
@@ -377,13 +380,13 @@ module pst_walk_formal (
       if (left_q != {LEFT_W{1'b0}}) left_q <= left_q - 1'b1;
       if (watch_stale) left_q <= STALE_BOUND;
       if (watch_q && watch_answer) watch_q <= 1'b0;
-      for (slice_i = 0; slice_i < NUM_SLICES; slice_i = slice_i + 1) begin
-        if (req_take[slice_i] && watch_pick && !watch_used_q) begin
+      for (take_i = 0; take_i < NUM_SLICES; take_i = take_i + 1) begin
+        if (req_take[take_i] && watch_pick && !watch_used_q) begin
           watch_q <= 1'b1;
           watch_used_q <= 1'b1;
-          watch_slice_q <= 1 << slice_i;
-          watch_id_q <= wreq[slice_i*WREQ_W+MREQ_MQID_LSB+:MSHR_ID_W];
-          watch_req_q <= wreq_free[slice_i*REQ_FREE_W+:REQ_FREE_W];
+          watch_slice_q <= 1 << take_i;
+          watch_id_q <= wreq[take_i*WREQ_W+MREQ_MQID_LSB+:MSHR_ID_W];
+          watch_req_q <= wreq_free[take_i*REQ_FREE_W+:REQ_FREE_W];
           left_q <= WALK_BOUND;
         end
       end
@@ -392,23 +395,23 @@ module pst_walk_formal (
 
   // Slices never reuse an MSHR ID that waits for its result
   always @(*) begin
-    for (slice_i = 0; slice_i < NUM_SLICES; slice_i = slice_i + 1) begin
-      if (rst_n && req_take[slice_i])
-        assume (!pend_q[slice_i*NUM_IDS+wreq[slice_i*WREQ_W+MREQ_MQID_LSB+:MSHR_ID_W]]);
+    for (reuse_i = 0; reuse_i < NUM_SLICES; reuse_i = reuse_i + 1) begin
+      if (rst_n && req_take[reuse_i])
+        assume (!pend_q[reuse_i*NUM_IDS+wreq[reuse_i*WREQ_W+MREQ_MQID_LSB+:MSHR_ID_W]]);
     end
   end
 
   // Check results against waiting requests
-  reg rsp_owned;
-  reg rsp_first;
+  reg  rsp_owned;
+  reg  rsp_first;
   wire answer_due = !(watch_q && left_q == {LEFT_W{1'b0}});
 
   always @(*) begin
     rsp_owned = 1'b1;
     rsp_first = ((wrsp_valid & (wrsp_valid - 1'b1)) == {NUM_SLICES{1'b0}});
-    for (slice_i = 0; slice_i < NUM_SLICES; slice_i = slice_i + 1) begin
-      if (wrsp_valid[slice_i] && !pend_q[slice_i*NUM_IDS+wrsp_mshr]) rsp_owned = 1'b0;
-      if (wrsp_valid[slice_i] && done_q[slice_i*NUM_IDS+wrsp_mshr]) rsp_first = 1'b0;
+    for (check_i = 0; check_i < NUM_SLICES; check_i = check_i + 1) begin
+      if (wrsp_valid[check_i] && !pend_q[check_i*NUM_IDS+wrsp_mshr]) rsp_owned = 1'b0;
+      if (wrsp_valid[check_i] && done_q[check_i*NUM_IDS+wrsp_mshr]) rsp_first = 1'b0;
     end
   end
 
@@ -419,5 +422,187 @@ module pst_walk_formal (
       if (CHECK == CHECK_BOUND) a_walk_bound : assert (answer_due);
     end
   end
+
+`ifdef PST_WALK_INTERNAL
+  // Context phases and step events of pst_walk_ctl and pst_walk_step
+  localparam [3:0] PH_IDLE = 4'd0;
+  localparam [3:0] PH_S1LK = 4'd1;
+  localparam [3:0] PH_S1WAIT = 4'd2;
+  localparam [3:0] PH_S2LK = 4'd3;
+  localparam [3:0] PH_S2WAIT = 4'd4;
+  localparam [3:0] PH_RDREQ = 4'd5;
+  localparam [3:0] PH_RDWAIT = 4'd6;
+  localparam [3:0] PH_STEP = 4'd7;
+  localparam [3:0] PH_STEPPING = 4'd8;
+  localparam [3:0] PH_ADREQ = 4'd9;
+  localparam [3:0] PH_ADWAIT = 4'd10;
+  localparam [3:0] PH_DONE = 4'd11;
+  localparam [3:0] PH_FILL = 4'd12;
+  localparam [1:0] EV_S1 = 2'd0;
+  localparam [1:0] EV_S2 = 2'd1;
+  localparam [2:0] TGT_FINAL = 3'd4;
+
+  // Latest timer value of an expired context in each phase
+  // The longest path after expiry is a leaf read answered in its last
+  // cycle, the final stage-2 lookup, a restart without the S1WC, one stage-1
+  // and one stage-2 lookup, and the timeout in RDREQ. With two contexts each
+  // arbiter wait takes up to two cycles, and each lookup waits PWC_LAT + 1.
+  localparam LATE_READ = TIMEOUT + 2;
+  localparam LATE_S2_FINAL = LATE_READ + 4 + PWC_LAT;
+  localparam LATE_S1 = LATE_S2_FINAL + 6 + PWC_LAT;
+  localparam LATE_S2 = LATE_S1 + 5 + PWC_LAT;
+  localparam LATE_REQ = LATE_S2 + 5;
+  localparam LATE_DONE = LATE_REQ + 3;
+
+  function automatic [7:0] pst_late_limit;
+    input [3:0] phase;
+    input [1:0] step_event;
+    input final_target;
+    begin
+      case (phase)
+        PH_S1LK: pst_late_limit = LATE_S1 - 1 - PWC_LAT;
+        PH_S1WAIT: pst_late_limit = LATE_S1;
+        PH_S2LK: pst_late_limit = (final_target ? LATE_S2_FINAL : LATE_S2) - 1 - PWC_LAT;
+        PH_S2WAIT: pst_late_limit = final_target ? LATE_S2_FINAL : LATE_S2;
+        PH_STEP, PH_STEPPING: begin
+          if (step_event == EV_S1) pst_late_limit = LATE_S1 + 2;
+          else if (step_event == EV_S2)
+            pst_late_limit = (final_target ? LATE_S2_FINAL : LATE_S2) + 2;
+          else pst_late_limit = LATE_READ + 1;
+          if (phase == PH_STEPPING) pst_late_limit = pst_late_limit + 1;
+        end
+        PH_RDREQ, PH_ADREQ: pst_late_limit = LATE_REQ;
+        PH_DONE: pst_late_limit = LATE_DONE;
+        default: pst_late_limit = LATE_READ;
+      endcase
+    end
+  endfunction
+
+  // Note the context that takes the watched request
+  reg [WCTX_W-1:0] watch_ctx_q;
+  reg [WCTX_W-1:0] alloc_ctx;
+  reg [SLICE_ID_W-1:0] watch_slice;
+  integer alloc_i;
+  integer watch_i;
+
+  always @(*) begin
+    alloc_ctx = {WCTX_W{1'b0}};
+    for (alloc_i = 0; alloc_i < NUM_WALKERS; alloc_i = alloc_i + 1) begin
+      if (u_dut.alloc_take[alloc_i]) alloc_ctx = alloc_i;
+    end
+
+    watch_slice = {SLICE_ID_W{1'b0}};
+    for (watch_i = 0; watch_i < NUM_SLICES; watch_i = watch_i + 1) begin
+      if (watch_slice_q[watch_i]) watch_slice = watch_i;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) watch_ctx_q <= {WCTX_W{1'b0}};
+    else if (|req_take && watch_pick && !watch_used_q) watch_ctx_q <= alloc_ctx;
+  end
+
+  // Check every context against the shared registers and its walk limit
+  reg track_ok;
+  reg late_ok;
+  reg [3:0] ctx_phase;
+  reg [CSR_TIMEOUT_W-1:0] ctx_timer;
+  reg ctx_busy;
+  reg [7:0] ctx_late;
+  reg [2:0] s1_flight;
+  reg [2:0] s2_flight;
+  reg rd_held;
+  reg ad_held;
+  reg [NUM_WALKERS-1:0] in_s2lk;
+  integer ctx_c;
+  integer pipe_c;
+
+  always @(*) begin
+    track_ok = 1'b1;
+    late_ok  = 1'b1;
+    for (ctx_c = 0; ctx_c < NUM_WALKERS; ctx_c = ctx_c + 1) begin
+      ctx_phase = u_dut.u_ctl.w_phase[ctx_c];
+      ctx_timer = u_dut.u_ctl.w_timer[ctx_c];
+      ctx_busy = ctx_phase != PH_IDLE && ctx_phase != PH_FILL;
+      in_s2lk[ctx_c] = ctx_phase == PH_S2LK;
+
+      // Count the lookups in flight for the context
+      s1_flight = u_dut.u_ctl.s1lk_v_q && u_dut.u_ctl.s1lk_ctx_q == ctx_c;
+      s2_flight = u_dut.u_ctl.s2lk_v_q && u_dut.u_ctl.s2lk_ctx_q == ctx_c;
+      for (pipe_c = 0; pipe_c < PWC_LAT; pipe_c = pipe_c + 1) begin
+        s1_flight = s1_flight + (u_dut.u_ctl.s1p_v[pipe_c] &&
+                                 u_dut.u_ctl.s1p_ctx[pipe_c*WCTX_W+:WCTX_W] == ctx_c);
+        s2_flight = s2_flight + (u_dut.u_ctl.s2p_v[pipe_c] &&
+                                 u_dut.u_ctl.s2p_ctx[pipe_c*WCTX_W+:WCTX_W] == ctx_c);
+      end
+      rd_held = u_dut.u_ctl.rd_v_q && u_dut.u_ctl.rd_ctx_q == ctx_c;
+      ad_held = u_dut.u_ctl.ad_v_q && u_dut.u_ctl.ad_ctx_q == ctx_c;
+
+      // Match each wait with exactly one lookup, read or update
+      if (ctx_phase > PH_FILL) track_ok = 1'b0;
+      if (s1_flight != (ctx_phase == PH_S1WAIT)) track_ok = 1'b0;
+      if (s2_flight != (ctx_phase == PH_S2WAIT)) track_ok = 1'b0;
+      if (ctx_phase == PH_STEPPING && u_dut.u_ctl.eng_ctx_q != ctx_c) track_ok = 1'b0;
+      if ((ctx_phase == PH_RDWAIT) != (rd_out_q[ctx_c] || rd_held) || (rd_out_q[ctx_c] && rd_held))
+        track_ok = 1'b0;
+      if ((ctx_phase == PH_ADWAIT) != (ad_out_q[ctx_c] || ad_held) || (ad_out_q[ctx_c] && ad_held))
+        track_ok = 1'b0;
+      if (ad_out_q[ctx_c] && ad_stale_q[ctx_c] && !u_dut.u_ctl.w_stale[ctx_c]) track_ok = 1'b0;
+      if (ctx_busy && u_dut.w_slice[ctx_c] >= NUM_SLICES) track_ok = 1'b0;
+
+      // Bound the timer of an expired context by its phase
+      if (ctx_busy && u_dut.u_ctl.w_expired[ctx_c] != (ctx_timer > TIMEOUT)) late_ok = 1'b0;
+      ctx_late = pst_late_limit(ctx_phase, u_dut.w_ev[ctx_c], u_dut.w_s2tgt[ctx_c] == TGT_FINAL);
+      if (ctx_busy && ctx_timer > TIMEOUT && ctx_timer > ctx_late) late_ok = 1'b0;
+    end
+    if (u_dut.u_ctl.rd_v_q && u_dut.u_ctl.rd_ctx_q >= NUM_WALKERS) track_ok = 1'b0;
+    if (u_dut.u_ctl.ad_v_q && u_dut.u_ctl.ad_ctx_q >= NUM_WALKERS) track_ok = 1'b0;
+    if ((in_s2lk & (in_s2lk - 1'b1)) != {NUM_WALKERS{1'b0}}) track_ok = 1'b0;
+  end
+
+  // Check that the watched request stays in its context with time to spare
+  reg held_ok;
+  reg [3:0] watch_phase;
+  reg watch_busy;
+  reg [CSR_TIMEOUT_W:0] watch_slack;
+
+  always @(*) begin
+    held_ok = 1'b1;
+    watch_phase = u_dut.u_ctl.w_phase[watch_ctx_q];
+    watch_busy = watch_phase != PH_IDLE && watch_phase != PH_FILL;
+    watch_slack = left_q + u_dut.u_ctl.w_timer[watch_ctx_q];
+    if (watch_q) begin
+      if (watch_ctx_q >= NUM_WALKERS || (watch_slice_q & (watch_slice_q - 1'b1)) != 0 ||
+          watch_slice_q == 0)
+        held_ok = 1'b0;
+
+      // Hold the request until its result is in the result register
+      if (!watch_busy && !(u_dut.u_out.wrsp_v_q && u_dut.u_out.wrsp_slice_q == watch_slice &&
+                           u_dut.u_out.wrsp_mshr_q == watch_id_q))
+        held_ok = 1'b0;
+      if (watch_busy) begin
+        if (u_dut.w_slice[watch_ctx_q] != watch_slice || u_dut.w_mshr[watch_ctx_q] != watch_id_q)
+          held_ok = 1'b0;
+        if (u_dut.w_mode[watch_ctx_q] != watch_word[MREQ_CTX_LSB+CTX_MODE_LSB+:MODE_W] ||
+            u_dut.w_vmid[watch_ctx_q] != watch_word[MREQ_CTX_LSB+CTX_VMID_LSB+:VMID_W] ||
+            u_dut.w_tagid[watch_ctx_q] != watch_word[MREQ_CTX_LSB+CTX_TAGID_LSB+:TAGID_W] ||
+            u_dut.w_vpn[watch_ctx_q] != watch_word[MREQ_VPN_LSB+:PN_W])
+          held_ok = 1'b0;
+
+        // Keep one walk of allowance past the timer, or two while the walk is stale
+        if (watch_slack < (u_dut.u_ctl.w_stale[watch_ctx_q] ? STALE_BOUND : WALK_BOUND))
+          held_ok = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && CHECK == CHECK_BOUND) begin
+      a_walk_track : assert (track_ok);
+      a_walk_late : assert (late_ok);
+      a_walk_held : assert (held_ok);
+    end
+  end
+`endif
 
 endmodule
