@@ -27,6 +27,16 @@ for sby_file in "${proofs[@]}"; do
          /DONE \(/ { done[task] = 1; if ($0 !~ /DONE \(PASS/) print "  " task ": " substr($0, index($0, "DONE")) }
          /failed assertion|unreached cover|Assert failed/ { print "  " task ": " substr($0, index($0, "]") + 2) }
          END { for (t in seen) if (!(t in done)) print "  " t ": did not finish" }' "build/formal/$name.log"
+    # Name the properties of every task that did not pass, since an undecided one reports none
+    for work in build/formal/"$name"_*/; do
+      task=$(basename "$work")
+      [ -e "$work/PASS" ] || ! grep -qF "/$task]" "build/formal/$name.log" && continue
+      props=$(python3 -c 'import json, sys
+design = json.load(open(sys.argv[1]))
+print(" ".join(cell["name"] for module in design["modules"] for sort in module.get("cell_sorts", [])
+               if sort["type"] == "$assert" for cell in sort["cells"]))' "$work/model/design.json" 2>/dev/null)
+      echo "  $task: asserts ${props:-(no model was built)}"
+    done
     tail -5 "build/formal/$name.log"
     fail=$((fail + 1))
   fi

@@ -41,7 +41,9 @@ module pst_walk_formal (
   localparam CHECK_BOUND = 2;
 
   // Walk limit and answer bounds of the specification
-  localparam [CSR_TIMEOUT_W-1:0] TIMEOUT = 20'd4;
+  // A limit of 16 lets a walk read descriptors and make updates before it
+  // expires. At 4 every walk expired ahead of its first read.
+  localparam [CSR_TIMEOUT_W-1:0] TIMEOUT = 20'd16;
   localparam T_END = 8 * NUM_WALKERS + 32;
   localparam WALK_BOUND = TIMEOUT + T_END;
   localparam STALE_BOUND = 2 * WALK_BOUND;
@@ -423,7 +425,6 @@ module pst_walk_formal (
     end
   end
 
-`ifdef PST_WALK_INTERNAL
   // Context phases and step events of pst_walk_ctl and pst_walk_step
   localparam [3:0] PH_IDLE = 4'd0;
   localparam [3:0] PH_S1LK = 4'd1;
@@ -560,6 +561,41 @@ module pst_walk_formal (
     if ((in_s2lk & (in_s2lk - 1'b1)) != {NUM_WALKERS{1'b0}}) track_ok = 1'b0;
   end
 
+  // Check that every context and the result register hold a waiting request
+  reg owner_ok;
+  reg [3:0] owner_phase;
+  reg [3:0] other_phase;
+  reg owner_busy;
+  reg [SLICE_ID_W-1:0] owner_slice;
+  reg [MSHR_ID_W-1:0] owner_id;
+  integer owner_c;
+  integer other_c;
+
+  always @(*) begin
+    owner_ok = 1'b1;
+    owner_slice = u_dut.u_out.wrsp_slice_q;
+    owner_id = u_dut.u_out.wrsp_mshr_q;
+    if (u_dut.u_out.wrsp_v_q && (owner_slice >= NUM_SLICES || !pend_q[owner_slice*NUM_IDS+owner_id] ||
+                                 done_q[owner_slice*NUM_IDS+owner_id]))
+      owner_ok = 1'b0;
+    for (owner_c = 0; owner_c < NUM_WALKERS; owner_c = owner_c + 1) begin
+      owner_phase = u_dut.u_ctl.w_phase[owner_c];
+      owner_busy = owner_phase != PH_IDLE && owner_phase != PH_FILL;
+      owner_slice = u_dut.w_slice[owner_c];
+      owner_id = u_dut.w_mshr[owner_c];
+      if (owner_busy && (!pend_q[owner_slice*NUM_IDS+owner_id] || done_q[owner_slice*NUM_IDS+owner_id]))
+        owner_ok = 1'b0;
+
+      // Give no two busy contexts the same request
+      for (other_c = owner_c + 1; other_c < NUM_WALKERS; other_c = other_c + 1) begin
+        other_phase = u_dut.u_ctl.w_phase[other_c];
+        if (owner_busy && other_phase != PH_IDLE && other_phase != PH_FILL &&
+            u_dut.w_slice[other_c] == owner_slice && u_dut.w_mshr[other_c] == owner_id)
+          owner_ok = 1'b0;
+      end
+    end
+  end
+
   // Check that the watched request stays in its context with time to spare
   reg held_ok;
   reg [3:0] watch_phase;
@@ -596,13 +632,14 @@ module pst_walk_formal (
     end
   end
 
+  // Prove the invariants in every task
   always @(posedge clk) begin
-    if (rst_n && CHECK == CHECK_BOUND) begin
+    if (rst_n) begin
       a_walk_track : assert (track_ok);
       a_walk_late : assert (late_ok);
+      a_walk_owner : assert (owner_ok);
       a_walk_held : assert (held_ok);
     end
   end
-`endif
 
 endmodule

@@ -5,24 +5,22 @@ bound_two bound
 
 [options]
 mode prove
-bound: depth 8
+depth 8
+timeout 600
 
 [engines]
-owned: abc pdr
-once: abc pdr
-bound: smtbmc yices
-bound: abc pdr
+smtbmc yices
+abc pdr
 
 [script]
-~bound: read_verilog -sv -formal -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv
-once: chparam -set CHECK 1 pst_walk_formal
-~bound: chparam -set NUM_SLICES 2 pst_walk_formal
-bound: read_slang -DPST_WALK_INTERNAL -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv --top pst_walk_formal -G CHECK=2 -G NUM_SLICES=2
+owned: read_slang -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv --top pst_walk_formal -G CHECK=0 -G NUM_SLICES=2
+once: read_slang -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv --top pst_walk_formal -G CHECK=1 -G NUM_SLICES=2
+bound: read_slang -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv --top pst_walk_formal -G CHECK=2 -G NUM_SLICES=2
 prep -top pst_walk_formal
-bound: memory_map
-bound: flatten
-bound: techmap t:$shiftx
-bound: setundef -anyseq
+memory_map
+flatten
+techmap t:$shiftx
+setundef -anyseq
 async2sync
 setundef -init -zero
 
