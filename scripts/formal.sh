@@ -33,9 +33,13 @@ for sby_file in "${proofs[@]}"; do
       [ -e "$work/PASS" ] || ! grep -qF "/$task]" "build/formal/$name.log" && continue
       props=$(python3 -c 'import json, sys
 design = json.load(open(sys.argv[1]))
-print(" ".join(cell["name"] for module in design["modules"] for sort in module.get("cell_sorts", [])
-               if sort["type"] == "$assert" for cell in sort["cells"]))' "$work/model/design.json" 2>/dev/null)
-      echo "  $task: asserts ${props:-(no model was built)}"
+names = {"$assert": [], "$cover": []}
+for module in design["modules"]:
+    for sort in module.get("cell_sorts", []):
+        names.get(sort["type"], []).extend(cell["name"] for cell in sort["cells"])
+print("; ".join(word + " " + " ".join(names[kind]) for kind, word in (("$assert", "asserts"), ("$cover", "covers"))
+                if names[kind]))' "$work/model/design.json" 2>/dev/null)
+      echo "  $task: ${props:-no model was built, so its properties are not known}"
     done
     tail -5 "build/formal/$name.log"
     fail=$((fail + 1))

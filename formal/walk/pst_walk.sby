@@ -2,20 +2,24 @@
 owned_one owned
 once_one once
 bound_one bound
+reach_one reach
 
 [options]
-mode prove
-depth 8
+~reach: mode prove
+~reach: depth 8
+reach: mode cover
+reach: depth 24
 timeout 600
 
 [engines]
 smtbmc yices
-abc pdr
+~reach: abc pdr
 
 [script]
 owned: read_slang -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv --top pst_walk_formal -G CHECK=0
 once: read_slang -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv --top pst_walk_formal -G CHECK=1
 bound: read_slang -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv --top pst_walk_formal -G CHECK=2
+reach: read_slang -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv --top pst_walk_formal -G CHECK=3
 prep -top pst_walk_formal
 memory_map
 flatten

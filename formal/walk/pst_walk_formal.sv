@@ -39,6 +39,7 @@ module pst_walk_formal (
   localparam CHECK_OWNED = 0;
   localparam CHECK_ONCE = 1;
   localparam CHECK_BOUND = 2;
+  localparam CHECK_REACH = 3;
 
   // Walk limit and answer bounds of the specification
   // A limit of 16 lets a walk read descriptors and make updates before it
@@ -639,6 +640,29 @@ module pst_walk_formal (
       a_walk_late : assert (late_ok);
       a_walk_owner : assert (owner_ok);
       a_walk_held : assert (held_ok);
+    end
+  end
+
+  // Note a descriptor that stales the watched walk
+  reg watch_staled_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) watch_staled_q <= 1'b0;
+    else if (watch_stale) watch_staled_q <= 1'b1;
+  end
+
+  // Reach reads, updates and their outcomes on the watched walk
+  wire watch_ad_rsp = watch_q && ad_rsp_valid && ad_rsp_ctx == watch_ctx_q;
+
+  always @(posedge clk) begin
+    if (rst_n && CHECK == CHECK_REACH) begin
+      c_walk_read : cover (watch_q && rd_out_q[watch_ctx_q]);
+      c_walk_update : cover (watch_q && ad_out_q[watch_ctx_q]);
+      c_walk_changed : cover (watch_ad_rsp && ad_rsp_status == AD_ST_CHANGED);
+      c_walk_aborted : cover (watch_ad_rsp && ad_rsp_status == AD_ST_ABORTED);
+      c_walk_cancel : cover (watch_q && cancel_valid && cancel_ctx == watch_ctx_q);
+      c_walk_translate : cover (watch_answer && wrsp_rec[RREC_STATUS_LSB+:STATUS_W] == STATUS_OK);
+      c_walk_stale_answer : cover (watch_answer && watch_staled_q);
     end
   end
 
