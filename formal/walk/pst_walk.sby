@@ -13,7 +13,8 @@ timeout 600
 
 [engines]
 smtbmc yices
-~reach: abc pdr
+# Turn off the anytime schedule that SymbiYosys gives pdr, with which deep traces took longer to find
+~reach: abc pdr -l
 
 [script]
 owned: read_slang -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv --top pst_walk_formal -G CHECK=0
