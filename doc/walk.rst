@@ -366,15 +366,16 @@ Exactly-once proof
 ~~~~~~~~~~~~~~~~~~
 
 ``formal/walk/pst_walk.sby`` (one slice) and ``pst_walk_two.sby`` (two
-slices) prove with SymbiYosys that the walker answers
-no request twice and none without a request, without a depth bound, and
-checks the answer bound to a fixed depth. The harness
+slices) prove with SymbiYosys, without a depth bound, that the walker
+gives no result without a waiting request and at most one result per
+request, and that it answers every request within the bound of the
+specification. The harness
 ``pst_walk_formal.sv`` builds ``pst_walk`` with two walk contexts and one or
-two slices and reads only the unit's ports, so the proof uses no internal
-signal. The memory port and the update engine answer after any number of
+two slices. The memory port and the update engine answer after any number of
 cycles or never, and the walk caches answer in their fixed ``PWC_LAT``
-cycles with free content. The other inputs keep the contracts of the
-unit-interface guide:
+cycles with free content. The harness takes ``PWC_LAT`` from
+``pst_defs.vh``. The other inputs keep the contracts of the unit-interface
+guide:
 
 * The slice never reuses an MSHR ID that waits for its result.
 * The memory port answers only a read that it accepted and that was not
@@ -384,7 +385,14 @@ unit-interface guide:
 * Broadcasts are framed as ``pst_sdn`` sends them, in batches of one or two
   descriptors. A batch starts only after the walker's ``inv_ack`` for the
   previous one and while ``old_fill`` was low in the two cycles before.
-* Reset may be asserted in any cycle, and ``csr_walk_timeout`` is 4.
+* Reset may be asserted in any cycle, and ``csr_walk_timeout`` is 16.
+
+The walk limit of 16 lets a walk read descriptors, make updates and meet
+``CHANGED``, ``ABORTED`` and a cancelled read before it expires. A limit of
+4 would be too short, because the earliest read request of a walk comes two
+cycles after its count reaches 4. Every walk would then end by timeout or by
+a stage-2 fault from an NTLB hit, and the proofs would never use the memory
+port or the update engine.
 
 To keep the state space small, the harness drives only the input bits that
 steer a walk and ties the others to zero:
@@ -413,25 +421,24 @@ Every register also starts at zero before the first reset
 has no reset is not covered. Values that earlier walks leave in such a
 register across a reset in mid-walk are covered.
 
-Each task asserts one property, named after the task:
+Properties
+^^^^^^^^^^
+
+Each task asserts its own property and the four invariants below:
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 22 56
+   :widths: 22 78
 
    * - Task
-     - Engine
      - Property
    * - ``owned_one``, ``owned_two``
-     - ``abc pdr``, unbounded
      - ``a_walk_owned``: every result names a slice and MSHR ID whose
        request waits for its result
    * - ``once_one``, ``once_two``
-     - ``abc pdr``, unbounded
      - ``a_walk_once``: at most one result per cycle, and no second result
        for a request
    * - ``bound_one``, ``bound_two``
-     - ``abc bmc3``, bounded, depth 60
      - ``a_walk_bound``: one request, picked freely at its acceptance, is
        answered within the bound below
 
@@ -439,73 +446,93 @@ The answer bound is the one of the specification (section Walk timeout). A
 request is answered within ``WALK_TIMEOUT + T_end`` cycles of its acceptance,
 where ``T_end = 8 * NUM_WALKERS + 32``. A descriptor that makes the walk
 stale in a later cycle extends this to ``2 * (WALK_TIMEOUT + T_end)`` cycles
-from the last such descriptor. With the proof's limit of 4 and two contexts
-these are 52 and 104 cycles.
+from the last such descriptor. With the proof's limit of 16 and two contexts
+these are 64 and 128 cycles. ``pst_walk_once_sva`` uses the same figures.
 
-The answer bound is not proved without a depth bound. ``bound_one`` and
-``bound_two`` check it with ``abc bmc3`` to depth 60, which holds a request
-accepted in the first six cycles after reset, with the other context busy
-and reads held or answered at any time. It does not reach a walk restarted
-by an invalidation, whose allowance of 104 cycles is longer than the depth.
-The proof therefore shows the answer bound only for early requests, and the
-simulation checker below checks it for every request in the walker and
-top-level testbenches.
-
-Unbounded runs of ``a_walk_bound`` at one slice were stopped undecided. Each
-ran the ``bound_one`` script in ``mode prove`` on a machine shared with other
-jobs:
+None of the three properties is inductive on the ports alone, because the
+ports do not show how far a walk has got. The harness therefore reads
+internal signals of ``pst_walk``: the phase, timer, expired and stale flags
+of each context and the lookup, read, update and step registers in
+``pst_walk_ctl``, the request fields, step event and stage-2 target of each
+context in ``pst_walk``, and the result register in ``pst_walk_out``. With
+them it states four invariants, which every task asserts and proves together
+with its property, so none of them is assumed:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 22 78
 
-   * - Engine line
-     - Last frame
-     - Wall time
-     - Processor time
-   * - ``abc pdr``
-     - 55
-     - 25 min
-     - Not recorded
-   * - ``abc scorr; dc2; pdr``
-     - 54
-     - 12 min
-     - Not recorded
-   * - ``abc pdr -l``
-     - 54
-     - 16 min
-     - 10.4 min
-   * - ``abc scorr; dc2; pdr -l``
-     - 50
-     - 16 min
-     - 10.5 min
+   * - Invariant
+     - Statement
+   * - ``a_walk_track``
+     - A context in ``S1WAIT`` or ``S2WAIT`` has exactly one lookup in
+       flight, and any other context none. A context in ``STEPPING`` is the
+       one the step engine holds. A context in ``RDWAIT`` or ``ADWAIT`` has
+       exactly one read or update, either held in the walker or taken and
+       not yet answered, and any other context none. An update taken or
+       outstanding while its context was stale finds the context still
+       stale. At most one context is in ``S2LK``, and phases, slices and
+       held context numbers are in range.
+   * - ``a_walk_late``
+     - A busy context is marked expired exactly when its timer is past the
+       limit, and an expired context is in each phase no later than a
+       timer value set for that phase (see below).
+   * - ``a_walk_owner``
+     - Every busy context and a valid result register hold a request that
+       waits for its result and has not had one, and no two busy contexts
+       hold the same request.
+   * - ``a_walk_held``
+     - The watched request stays in the context that took it (same slice,
+       MSHR ID, mode, VMID, tag ID and VPN) until its result is in the result
+       register. The cycles left of its allowance plus its context's timer
+       are at least ``WALK_TIMEOUT + T_end``, or twice that while the walk
+       is stale.
 
-SymbiYosys starts ``pdr`` with ABC's anytime schedule (``-l``). With one
-property that schedule gives up on the property at frame 55 or 56 and
-starts again from a low frame, so it makes no headway. Write ``abc pdr -l``
-to turn the schedule off, because the engine line's ``-l`` toggles it back.
+The phase limits of ``a_walk_late`` follow the longest path of an expired
+walk: a leaf read answered just before its timeout is granted, its step,
+the final stage-2 lookup, a restart without the S1WC, one stage-1 and one
+stage-2 lookup, and the timeout in ``RDREQ``. With two contexts each
+arbiter wait takes up to two cycles and each lookup ``PWC_LAT + 1``, so an
+expired walk leaves ``DONE`` by timer ``WALK_TIMEOUT + 25 + 3 * PWC_LAT``.
+Its result is then in the result register ``26 + 3 * PWC_LAT`` cycles after
+the count reached the limit. For two contexts that is the figure
+``9 * NUM_WALKERS + 3 * PWC_LAT + 8`` of the section Errors and timeout.
 
-A scratch copy of the walker whose walk count stops at the limit did no
-better (frame 49 after 10.3 minutes of processor time with
-``abc scorr; dc2; pdr -l``), so the width of the count is not what holds the
-proof back. The count in ``pst_walk_ctl`` runs on past the limit on purpose.
-If the limit is raised during a walk, the walk must still be measured from
-its start (see the section Walk timeout of the unit-interface guide), and a
-count held at the old limit would let the walk run longer.
+Engines
+^^^^^^^
 
-The walk limit of 4 is shorter than most walks. A cover run at this limit
-reached a timeout result 12 cycles after reset and no translation within 25
-cycles, where it was stopped, so the proofs mostly see walks that end by
-timeout or by a fault, and translations are checked by simulation.
+Every proof task runs two engines. ``smtbmc yices`` proves the properties
+by k-induction at depth 8: it checks the first 8 cycles after reset, and
+that 8 cycles in which every assertion holds are always followed by a cycle
+in which they hold. ``abc pdr -l`` runs alongside, because a depth of 8
+cannot reach a broken answer bound, and pdr turns a design that breaks a
+property into a counterexample trace instead of a failed induction step.
+The ``-l`` turns off the anytime schedule that SymbiYosys gives pdr, with
+which the deep traces of planted bugs took longer to find. When the proof
+passes, k-induction finishes first and SymbiYosys stops pdr. Each task
+stops itself after 600 seconds. ``make formal`` counts a task that fails,
+ends undecided, stops with an error or runs out of time as a failure, and
+names the properties that the task asserts.
 
-Run one task with ``sby -f pst_walk.sby owned_one`` or
-``sby -f pst_walk_two.sby owned_two`` (or any other task of the file) in
-``formal/walk``. ``make formal`` runs the three tasks of each file in
-parallel, with a limit of 1,200 seconds per file. The times below are from
-tasks started one or two at a time with ``sby`` on a machine shared with
-other jobs, where processor time is the figure that SymbiYosys reports. The
-wall time of ``owned_two`` there was longer than the limit of ``make formal``,
-so a heavily loaded machine can make that target fail.
+The harness reads hierarchical names, so the scripts read all sources with
+``read_slang``. That front end leaves the context arrays as memories, which
+``memory_map`` turns into registers, and it reads out-of-range part-selects
+as undefined bits, which the scripts map with ``techmap`` and replace with
+free values (``setundef -anyseq``) so that pdr can take the design.
+
+``reach_one`` (``mode cover``, depth 24) shows that the assumptions leave
+the interesting cases open. On the watched walk it reaches a read, an
+update, ``CHANGED``, ``ABORTED``, a cancel, a translation result and a
+result after a stale descriptor.
+
+Runs
+^^^^
+
+Run one task with ``sby -f pst_walk.sby bound_one`` (or any other task of
+either file) in ``formal/walk``. ``make formal`` runs the tasks of each file
+in parallel. The times below are from tasks started one at a time with
+``sby`` on a machine shared with other jobs, where processor time is the
+figure that SymbiYosys reports:
 
 .. list-table::
    :header-rows: 1
@@ -517,64 +544,92 @@ so a heavily loaded machine can make that target fail.
      - Processor time
    * - ``owned_one``
      - Pass
-     - 819 s
-     - 209 s
+     - 6 s
+     - 7 s
    * - ``once_one``
      - Pass
-     - 733 s
-     - 110 s
+     - 7 s
+     - 8 s
    * - ``bound_one``
      - Pass
-     - 309 s
-     - 78 s
+     - 7 s
+     - 8 s
+   * - ``reach_one``
+     - Pass, every cover reached
+     - 60 s
+     - 60 s
    * - ``owned_two``
      - Pass
-     - 1,517 s
-     - 296 s
+     - 9 s
+     - 10 s
    * - ``once_two``
      - Pass
-     - 884 s
-     - 145 s
+     - 9 s
+     - 10 s
    * - ``bound_two``
      - Pass
-     - 704 s
-     - 100 s
+     - 8 s
+     - 9 s
+
+All seven tasks were also run once on a copy of the tree with ``PWC_LAT``
+set to 3 in ``pst_defs.vh``. Each passed, ``reach_one`` reached every cover,
+and the processor times were 8 to 15 seconds for the proofs and 63 seconds
+for ``reach_one``.
 
 The proofs were also run against planted bugs, each applied to a copy of the
-walker RTL and never to the product. These are deliberate test bugs:
+walker RTL and never to the product. These are deliberate test bugs. The
+first three are rows 68 to 70 of the mutation table, run with
+``scripts/mutants.py run --rows 68-70``, and the other three were applied by
+hand to a copy:
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 45 30
+   :widths: 22 40 38
 
    * - File
      - Change
-     - Failing task and property
-   * - ``rtl/pst_walk_out.v``
-     - The result of MSHR ID 1 is dropped, while its context goes on
-     - ``bound_one``, ``a_walk_bound`` at step 56
-   * - ``rtl/pst_walk_ctl.v``
-     - A fault or error result leaves its context in ``PH_DONE``, so it is
-       sent again
-     - ``once_one``, ``a_walk_once`` at step 14
-   * - ``rtl/pst_walk_ctl.v``
-     - A result that is not an error is never offered to the result port
-     - ``bound_one``, ``a_walk_bound`` at step 56
-   * - ``rtl/pst_walk_ctl.v``
-     - ``done_req`` takes ``rec_error && !w_stale`` in place of
-       ``rec_error || !w_stale``, so a result that is not an error is held
-       forever
-     - ``bound_one``, ``a_walk_bound`` at step 56
-   * - ``rtl/pst_walk_out.v``
+     - Failing task and first failing assertion
+   * - ``rtl/pst_walk_out.v``, row 68
      - ``wrsp_v_q`` is loaded with 0 in place of ``done_valid``, so no
        result leaves
-     - ``bound_one``, ``a_walk_bound`` at step 56
+     - ``bound_one``, ``a_walk_held`` at step 17
+   * - ``rtl/pst_walk_ctl.v``, row 69
+     - ``done_take`` is 0, so a context never leaves ``DONE`` and sends its
+       result again
+     - ``once_one``, ``a_walk_once`` and ``a_walk_owner`` at step 24
+   * - ``rtl/pst_walk_ctl.v``, row 70
+     - ``done_valid`` is 0, so every finished walk is held in ``DONE``
+     - ``bound_one``, ``a_walk_late`` at step 52
+   * - ``rtl/pst_walk_out.v``
+     - The result of MSHR ID 1 is dropped, while its context goes on
+     - ``bound_one``, ``a_walk_held`` at step 16
+   * - ``rtl/pst_walk_ctl.v``
+     - ``done_req`` takes ``rec_error`` alone, so a result that is not an
+       error is never offered to the result port
+     - ``bound_one``, ``a_walk_late`` at step 113
+   * - ``rtl/pst_walk_ctl.v``
+     - ``done_req`` takes ``rec_error && !w_stale`` in place of
+       ``rec_error || !w_stale``
+     - ``bound_one``, ``a_walk_late`` at step 52
+
+In every case the induction step fails, which alone gives no verdict, and
+pdr gives the trace, in 21 to 83 seconds of processor time. The first
+assertion to break is often an invariant, because the bug shows in the
+walker's state before the allowance runs out. A walk held in ``DONE``
+passes the phase limit of ``a_walk_late`` at timer 47, 17 cycles before its
+answer bound of 64, and a result that never reaches the result register
+breaks ``a_walk_held`` in the cycle after its context lets the request go.
 
 The checker ``pst_walk_once_sva`` states the same properties as concurrent
 assertions. It is bound to ``pst_walk`` in the walker testbench and in the
 top-level testbench, and checks the bound of the specification with the
 largest ``csr_walk_timeout`` in force while the request waits. A request that
 waited while the limit was 0 is not checked against the bound.
+
+The count in ``pst_walk_ctl`` runs on past the limit on purpose. If the
+limit is raised during a walk, the walk must still be measured from its
+start (see the section Walk timeout of the unit-interface guide), and a
+count held at the old limit would let the walk run longer.
 
 Results
 -------
