@@ -2,7 +2,8 @@
 own
 once
 page
-bound_bmc
+bound
+bound_cover
 cover
 
 [options]
@@ -11,8 +12,9 @@ once: mode prove
 once: depth 12
 page: mode prove
 page: depth 6
-bound_bmc: mode bmc
-bound_bmc: depth 20
+bound: mode prove
+bound_cover: mode cover
+bound_cover: depth 16
 cover: mode cover
 cover: depth 20
 
@@ -20,14 +22,16 @@ cover: depth 20
 own: abc pdr
 once: smtbmc yices
 page: smtbmc yices
-bound_bmc: smtbmc yices
+bound: abc pdr
+bound_cover: smtbmc yices
 cover: smtbmc boolector
 
 [script]
 own: read_slang -I. -DFORMAL_OWN pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
 once: read_slang -I. -DFORMAL_ANSWER pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
 page: read_slang -I. -DFORMAL_ANSWER -DFORMAL_PAGE pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
-bound_bmc: read_slang -I. -DFORMAL_BOUND pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
+bound: read_slang -I. -DFORMAL_BOUND pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
+bound_cover: read_slang -I. -DFORMAL_BOUND -DFORMAL_REACH pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
 cover: read_slang -I. -DFORMAL_COVER pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
 prep -top pst_mshr_formal
 async2sync

@@ -123,19 +123,28 @@ module pst_mshr_formal (
   localparam [INVD_W-1:0] DESC_MASK = ({{(INVD_W - 1) {1'b0}}, 1'b1} << INVD_VMID_LSB) |
       ({{(INVD_W - 1) {1'b0}}, 1'b1} << INVD_TAGID_LSB) |
       ({{(INVD_W - 1) {1'b0}}, 1'b1} << INVD_PAGE_LSB) | {{(INVD_W - INV_TYPE_W) {1'b0}}, {INV_TYPE_W{1'b1}}};
-  wire [INVD_W-1:0] batch_desc = batch_desc_in & DESC_MASK;
+
+  // Tie the IDs, the context bit, the epoch and the descriptor to zero for
+  // the bound, which reads none of them. Two keys still differ in the VPN.
+`ifdef FORMAL_BOUND
+  localparam VARY = 1'b0;
+`else
+  localparam VARY = 1'b1;
+`endif
+  wire [INVD_W-1:0] batch_desc = batch_desc_in & DESC_MASK & {INVD_W{VARY}};
+  wire [EPOCH_W-1:0] epoch = slice_epoch & {EPOCH_W{VARY}};
 
   // Vary one bit each of the source and the ID, which is enough to tell the
   // tracked request from others, because the MSHRs only store and return them
   wire [P_W-1:0] new_fields = {
     {(TLB_ID_W - 1) {1'b0}},
-    new_src[0],
+    new_src[0] & VARY,
     {(MQ_ID_W - 1) {1'b0}},
-    new_mqid[0],
+    new_mqid[0] & VARY,
     new_acc,
     new_user,
     {CORE_W{1'b0}},
-    new_ctx,
+    new_ctx & VARY,
     new_vpn
   };
 
@@ -184,7 +193,7 @@ module pst_mshr_formal (
       .wrsp_valid(wrsp_valid),
       .wrsp_mshr(wrsp_mshr),
       .wrsp_rec(wrsp_rec),
-      .slice_epoch(slice_epoch),
+      .slice_epoch(epoch),
       .batch_single(batch_single),
       .batch_desc(batch_desc),
       .fill_valid(fill_valid),
@@ -256,7 +265,7 @@ module pst_mshr_formal (
       assume (!new_take || free_replays > new_inflight);
 
       // A TLB's ID names one request until it is answered
-      assume (!(new_take && is_trk(new_fields)) || !trk_open_q);
+      assume (!VARY || !(new_take && is_trk(new_fields)) || !trk_open_q);
     end
   end
 
@@ -317,7 +326,7 @@ module pst_mshr_formal (
   wire [2:0] rsp_kind = walk_kind_q[wrsp_mshr[0]];
 
   assign wrsp_rec = {
-    wrsp_epoch,
+    wrsp_epoch & {EPOCH_W{VARY}},
     {(RREC_EPOCH_LSB - RREC_PERM_LSB - PERM_W) {1'b0}},
     1'b0,
     rsp_kind,
@@ -388,6 +397,35 @@ module pst_mshr_formal (
     end
   end
 
+  // The forward register names a waiter that is still valid
+  wire fwd_reg_ok = !u_dut.fwd_valid_q || (u_dut.wt_valid_q[u_dut.fwd_idx_q] &&
+      u_dut.fwd_dest_q == u_dut.wt_dest_q[u_dut.fwd_idx_q] &&
+      u_dut.fwd_mqid_q == u_dut.wt_mqid_q[u_dut.fwd_idx_q]);
+
+  // The walk request register names an MSHR that waits to send its walk
+  reg states_ok;
+
+  always @(*) begin
+    states_ok = !u_dut.wq_busy_q ||
+        (u_dut.ms_valid_q[u_dut.wq_idx_q] && u_dut.ms_state_q[u_dut.wq_idx_q] == 2'd0);
+    for (m = 0; m < NUM_MSHRS; m = m + 1) begin
+      if (u_dut.ms_state_q[m] == 2'd3) states_ok = 1'b0;
+    end
+  end
+
+  // Counters and pointers that agree with the entries they count
+  reg [WT_CNT_W-1:0] waiters_free;
+
+  always @(*) begin
+    waiters_free = NUM_WAITERS;
+    for (w = 0; w < NUM_WAITERS; w = w + 1) waiters_free = waiters_free - u_dut.wt_valid_q[w];
+  end
+
+  wire counts_ok = u_dut.wt_free_cnt_q == waiters_free && u_dut.rp_count_q <= NUM_REPLAYS &&
+      u_dut.rp_tail_q == (u_dut.rp_head_q + u_dut.rp_count_q) % NUM_REPLAYS &&
+      free_waiters >= lk_inflight && free_replays >= new_inflight &&
+      u_dut.rp_busy_q == |(pipe_valid_q & pipe_replay_q);
+
 `ifdef FORMAL_ANSWER
   // Copies of the tracked request, and replays of the parked head
   reg [2:0] trk_copies;
@@ -423,35 +461,6 @@ module pst_mshr_formal (
         parked_whole = 1'b0;
     end
   end
-
-  // The forward register names a waiter that is still valid
-  wire fwd_reg_ok = !u_dut.fwd_valid_q || (u_dut.wt_valid_q[u_dut.fwd_idx_q] &&
-      u_dut.fwd_dest_q == u_dut.wt_dest_q[u_dut.fwd_idx_q] &&
-      u_dut.fwd_mqid_q == u_dut.wt_mqid_q[u_dut.fwd_idx_q]);
-
-  // The walk request register names an MSHR that waits to send its walk
-  reg states_ok;
-
-  always @(*) begin
-    states_ok = !u_dut.wq_busy_q ||
-        (u_dut.ms_valid_q[u_dut.wq_idx_q] && u_dut.ms_state_q[u_dut.wq_idx_q] == 2'd0);
-    for (m = 0; m < NUM_MSHRS; m = m + 1) begin
-      if (u_dut.ms_state_q[m] == 2'd3) states_ok = 1'b0;
-    end
-  end
-
-  // Counters and pointers that agree with the entries they count
-  reg [WT_CNT_W-1:0] waiters_free;
-
-  always @(*) begin
-    waiters_free = NUM_WAITERS;
-    for (w = 0; w < NUM_WAITERS; w = w + 1) waiters_free = waiters_free - u_dut.wt_valid_q[w];
-  end
-
-  wire counts_ok = u_dut.wt_free_cnt_q == waiters_free && u_dut.rp_count_q <= NUM_REPLAYS &&
-      u_dut.rp_tail_q == (u_dut.rp_head_q + u_dut.rp_count_q) % NUM_REPLAYS &&
-      free_waiters >= lk_inflight && free_replays >= new_inflight &&
-      u_dut.rp_busy_q == |(pipe_valid_q & pipe_replay_q);
 
   // Check each group of rules together with the invariants that carry it,
   // so that the engine works on one property that is inductive as a whole
@@ -535,21 +544,20 @@ module pst_mshr_formal (
   localparam FWD_WAIT = 1;
   localparam FILL_WAIT = 1;
   localparam SLOT_WAIT = 1;
+
+  // Terms of the MSHR life for this walker and return port: the walk phase
+  // W, one forward to every waiter F, and the walks K, which two waiters cap
+  // below the six kinds
   localparam WALK_PHASE = 7;
-  localparam FAULT_PHASE = 7;
-  localparam RESULT_PHASE = 13;
+  localparam FORWARD_ALL = NUM_WAITERS * (FWD_WAIT + 1);
+  localparam WALK_LIMIT = NUM_WAITERS;
+  localparam FAULT_PHASE = FORWARD_ALL + 3;
+  localparam RESULT_PHASE = FORWARD_ALL + 3 * NUM_MSHRS + 3;
+  localparam ROUND = WALK_PHASE + FORWARD_ALL + 3;
+  localparam MSHR_LIFE = WALK_LIMIT * ROUND + 3 * NUM_MSHRS + 3;
 
-  // Hold the epoch and give every walk result the current epoch, because
-  // the bound counts no invalidation
-  reg [EPOCH_W-1:0] epoch_q;
-
-  always @(posedge clk) epoch_q <= slice_epoch;
-
-  always @(*) begin
-    assume (!bc_valid);
-    assume (wrsp_epoch == slice_epoch);
-    if (started) assume (slice_epoch == epoch_q);
-  end
+  // Send no broadcast, because the bound counts no invalidation
+  always @(*) assume (!bc_valid);
 
   // Count each accepted walk's age and each offer's wait
   reg [3:0] walk_age_q[0:NUM_MSHRS-1];
@@ -594,12 +602,24 @@ module pst_mshr_formal (
     end
   end
 
-  // Count each MSHR's cycles in its walk phase and in its result phase,
-  // and the walks it has sent since it was allocated. A fault or an error is
-  // only forwarded, and a translation is also written into the array.
+  // Count each MSHR's cycles in its walk phase and in its result phase, its
+  // walks and walk phases since it was allocated, and its life. A fault or
+  // an error is only forwarded, and a translation is also written into the
+  // array.
   reg [3:0] walk_phase_q[0:NUM_MSHRS-1];
   reg [3:0] result_phase_q[0:NUM_MSHRS-1];
   reg [2:0] walks_q[0:NUM_MSHRS-1];
+  reg [2:0] rounds_q[0:NUM_MSHRS-1];
+  reg [5:0] life_q[0:NUM_MSHRS-1];
+  wire [NUM_MSHRS-1:0] ms_alloc = {NUM_MSHRS{u_dut.s3_alloc}} & (1'b1 << u_dut.ms_free_idx);
+  reg [NUM_MSHRS-1:0] ms_again;
+
+  always @(*) begin
+    for (m = 0; m < NUM_MSHRS; m = m + 1) begin
+      ms_again[m] = u_dut.ms_valid_q[m] && u_dut.ms_state_q[m] == 2'd2 && u_dut.ms_done[m] &&
+          u_dut.ms_has_any[m];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -607,6 +627,8 @@ module pst_mshr_formal (
         walk_phase_q[m]   <= 4'd0;
         result_phase_q[m] <= 4'd0;
         walks_q[m]        <= 3'd0;
+        rounds_q[m]       <= 3'd0;
+        life_q[m]         <= 6'd0;
       end
     end else begin
       for (m = 0; m < NUM_MSHRS; m = m + 1) begin
@@ -616,29 +638,174 @@ module pst_mshr_formal (
                               result_phase_q[m] != 4'd15) ? result_phase_q[m] + 4'd1 : 4'd0;
         if (!u_dut.ms_valid_q[m]) walks_q[m] <= 3'd0;
         else if (walk_take && walk_id == m && walks_q[m] != 3'd7) walks_q[m] <= walks_q[m] + 3'd1;
+        if (ms_alloc[m]) rounds_q[m] <= 3'd1;
+        else if (!u_dut.ms_valid_q[m]) rounds_q[m] <= 3'd0;
+        else if (ms_again[m] && rounds_q[m] != 3'd7) rounds_q[m] <= rounds_q[m] + 3'd1;
+        if (ms_alloc[m]) life_q[m] <= 6'd1;
+        else if (!u_dut.ms_valid_q[m]) life_q[m] <= 6'd0;
+        else if (life_q[m] != 6'd63) life_q[m] <= life_q[m] + 6'd1;
       end
     end
   end
 
+  // Count each waiter's cycles from its S3 cycle
+  reg [5:0] wt_age_q[0:NUM_WAITERS-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (w = 0; w < NUM_WAITERS; w = w + 1) wt_age_q[w] <= 6'd0;
+    end else begin
+      for (w = 0; w < NUM_WAITERS; w = w + 1) begin
+        if (u_dut.s3_attach && u_dut.wt_free_idx == w) wt_age_q[w] <= 6'd1;
+        else if (!u_dut.wt_valid_q[w] || (fwd_grant && u_dut.fwd_idx_q == w)) wt_age_q[w] <= 6'd0;
+        else if (wt_age_q[w] != 6'd63) wt_age_q[w] <= wt_age_q[w] + 6'd1;
+      end
+    end
+  end
+
+  // Remember the MSHR of the waiter forwarded in the last cycle
+  reg fwd_last_q;
+  reg fwd_last_mshr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_last_q <= 1'b0;
+      fwd_last_mshr_q <= 1'b0;
+    end else begin
+      fwd_last_q <= fwd_grant;
+      fwd_last_mshr_q <= u_dut.wt_mshr_q[u_dut.fwd_idx_q];
+    end
+  end
+
+  // Limits that the proof shows
   reg phases_ok;
+  reg answers_ok;
 
   always @(*) begin
-    phases_ok = 1'b1;
+    phases_ok  = 1'b1;
+    answers_ok = 1'b1;
     for (m = 0; m < NUM_MSHRS; m = m + 1) begin
       if (walk_phase_q[m] > WALK_PHASE || result_phase_q[m] > RESULT_PHASE ||
-          walks_q[m] > NUM_WAITERS)
+          walks_q[m] > WALK_LIMIT)
         phases_ok = 1'b0;
       if (result_phase_q[m] > FAULT_PHASE &&
           u_dut.ms_rec_q[m][RREC_STATUS_LSB+:STATUS_W] != STATUS_OK)
         phases_ok = 1'b0;
+      if (life_q[m] > MSHR_LIFE) answers_ok = 1'b0;
+    end
+    for (w = 0; w < NUM_WAITERS; w = w + 1) begin
+      if (u_dut.wt_valid_q[w] && wt_age_q[w] > MSHR_LIFE) answers_ok = 1'b0;
+    end
+  end
+
+  // Strengthening invariants
+  reg helpers_ok;
+  reg walk_kind_seen;
+  reg [1:0] ms_waiters;
+  reg [1:0] req_count;
+
+  always @(*) begin
+    helpers_ok = fwd_reg_ok && counts_ok && states_ok &&
+        (!u_dut.fwd_valid_q || u_dut.wt_elig[u_dut.fwd_idx_q]) &&
+        ready_wait_q <= READY_WAIT && (wreq_valid || ready_wait_q == 0) &&
+        fwd_wait_q <= FWD_WAIT && (fwd_valid || fwd_wait_q == 0) &&
+        fill_wait_q <= FILL_WAIT && (fill_valid || fill_wait_q == 0) &&
+        busy_run_q <= SLOT_WAIT &&
+        (!u_dut.fl_valid_q || (u_dut.ms_fill_q[u_dut.fl_idx_q] && u_dut.ms_valid_q[u_dut.fl_idx_q]));
+    req_count = 2'd0;
+    for (m = 0; m < NUM_MSHRS; m = m + 1) begin
+      if (u_dut.ms_valid_q[m] && u_dut.ms_state_q[m] == 2'd0) req_count = req_count + 2'd1;
+    end
+    if (req_count == 2 && !u_dut.wq_busy_q) helpers_ok = 1'b0;
+    for (w = 0; w < NUM_WAITERS; w = w + 1) begin
+      if (u_dut.wt_valid_q[w] && !u_dut.ms_valid_q[u_dut.wt_mshr_q[w]]) helpers_ok = 1'b0;
+      if (!u_dut.wt_valid_q[w] && wt_age_q[w] != 0) helpers_ok = 1'b0;
+      if (u_dut.wt_valid_q[w] && wt_age_q[w] > life_q[u_dut.wt_mshr_q[w]]) helpers_ok = 1'b0;
+    end
+    for (m = 0; m < NUM_MSHRS; m = m + 1) begin
+      walk_kind_seen = 1'b0;
+      ms_waiters = 2'd0;
+      for (w = 0; w < NUM_WAITERS; w = w + 1) begin
+        if (u_dut.wt_valid_q[w] && u_dut.wt_mshr_q[w] == m) begin
+          ms_waiters = ms_waiters + 2'd1;
+          if (u_dut.wt_acc_q[w] == u_dut.ms_acc_q[m] && u_dut.wt_user_q[w] == u_dut.ms_user_q[m])
+            walk_kind_seen = 1'b1;
+          // Round two and later walk for the kind of every waiter left
+          if (rounds_q[m] >= 2 && u_dut.ms_walking[m] &&
+              (u_dut.wt_acc_q[w] != u_dut.ms_acc_q[m] || u_dut.wt_user_q[w] != u_dut.ms_user_q[m]))
+            helpers_ok = 1'b0;
+        end
+      end
+
+      // Walk and result consistency
+      if ((u_dut.ms_valid_q[m] && u_dut.ms_state_q[m] == 2'd1) != walk_pend_q[m]) helpers_ok = 1'b0;
+      if (walk_pend_q[m] && (walk_age_q[m] == 0 || walk_age_q[m] > WALK_TIME)) helpers_ok = 1'b0;
+      if (!u_dut.ms_valid_q[m] && (u_dut.ms_fill_q[m] || u_dut.ms_settle_q[m] != 0))
+        helpers_ok = 1'b0;
+      if (u_dut.ms_walking[m] &&
+          (u_dut.ms_fill_q[m] || u_dut.ms_settle_q[m] != 0 || !walk_kind_seen ||
+           (walk_phase_q[m] != 0 && result_phase_q[m] != 0)))
+        helpers_ok = 1'b0;
+      if (!u_dut.ms_walking[m] && walk_phase_q[m] != 0 && result_phase_q[m] != 0) helpers_ok = 1'b0;
+      if (u_dut.ms_valid_q[m] && u_dut.ms_state_q[m] == 2'd2 &&
+          u_dut.ms_rec_q[m][RREC_STATUS_LSB+:STATUS_W] != STATUS_OK &&
+          (u_dut.ms_fill_q[m] || u_dut.ms_settle_q[m] != 0 ||
+           !(u_dut.ms_has_elig[m] || (fwd_last_q && fwd_last_mshr_q == m))))
+        helpers_ok = 1'b0;
+      if (u_dut.ms_settle_q[m] == 2'd3 || (u_dut.ms_settle_q[m] != 0 && u_dut.ms_fill_q[m]))
+        helpers_ok = 1'b0;
+      if (u_dut.ms_open_q[m] && u_dut.ms_valid_q[m] && !(u_dut.ms_walking[m] && rounds_q[m] == 1))
+        helpers_ok = 1'b0;
+
+      // Walks and walk phases
+      if (u_dut.ms_valid_q[m] && (rounds_q[m] == 0 || rounds_q[m] > WALK_LIMIT)) helpers_ok = 1'b0;
+      if (u_dut.ms_valid_q[m] &&
+          walks_q[m] != rounds_q[m] - ((u_dut.ms_state_q[m] == 2'd0) ? 3'd1 : 3'd0))
+        helpers_ok = 1'b0;
+      if (rounds_q[m] >= 2 && u_dut.ms_walking[m] && ms_waiters > 1) helpers_ok = 1'b0;
+
+      // Life as the sum of the phases so far
+      if (u_dut.ms_walking[m] && life_q[m] > 1 + (rounds_q[m] - 1) * ROUND + walk_phase_q[m])
+        helpers_ok = 1'b0;
+      if (u_dut.ms_valid_q[m] && !u_dut.ms_walking[m] &&
+          life_q[m] > 1 + (rounds_q[m] - 1) * ROUND + WALK_PHASE + result_phase_q[m])
+        helpers_ok = 1'b0;
+    end
+  end
+
+`ifdef FORMAL_REACH
+  // Reach the longest walk phase, a second walk and a long fault
+  reg reach_walk;
+  reg reach_again;
+  reg reach_fault;
+
+  always @(*) begin
+    reach_walk  = 1'b0;
+    reach_again = 1'b0;
+    reach_fault = 1'b0;
+    for (m = 0; m < NUM_MSHRS; m = m + 1) begin
+      if (walk_phase_q[m] == WALK_PHASE) reach_walk = 1'b1;
+      if (rounds_q[m] == 2 && walk_pend_q[m]) reach_again = 1'b1;
+      if (result_phase_q[m] >= FAULT_PHASE - 1 &&
+          u_dut.ms_rec_q[m][RREC_STATUS_LSB+:STATUS_W] != STATUS_OK)
+        reach_fault = 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (rst_n && started) begin
-      assert (phases_ok);
+      cover (reach_walk);
+      cover (reach_again);
+      cover (reach_fault);
     end
   end
+`else
+  always @(posedge clk) begin
+    if (rst_n && started) begin
+      assert (phases_ok && answers_ok && helpers_ok);
+    end
+  end
+`endif
 `endif
 
 `ifdef FORMAL_OWN
