@@ -530,6 +530,121 @@ and in the top-level testbench.
      - 2 and 4 cycles, with every second miss in between joined
      - ``l2slice_window``
 
+MSHR proofs
+~~~~~~~~~~~
+
+``formal/mshr/pst_mshr.sby`` proves properties of ``pst_l2_mshr`` with two
+MSHRs, two waiters and two park slots. The harness ``pst_mshr_formal.sv``
+models the slice pipeline from S0 to S3 with the admission rules of
+`Misses`_ and a walker that answers only the requests it has taken. It varies
+one bit each of the VMID, the VPN, the source and the ID of a request, because
+the MSHRs store and return the other bits without deciding on them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 52 20 16
+
+   * - Task
+     - Property
+     - Engine
+     - Processor time
+   * - ``own``
+     - One open MSHR per key, no waiter on a free MSHR and one walk at a
+       time per MSHR
+     - abc pdr, unbounded
+     - 12 s
+   * - ``once``
+     - Every request is answered once and is held in exactly one place until
+       then, and a parked request is kept whole
+     - k-induction, depth 12
+     - 11 s
+   * - ``page``
+     - A waiter gets only its own page's result, and a fault reaches only the
+       waiters of the walk's access type and privilege
+     - k-induction, depth 6
+     - 15 s
+   * - ``bound``
+     - The MSHR answer bound below
+     - abc pdr, unbounded
+     - 110 s
+   * - ``bound_cover``
+     - The longest walk phase, a second walk, a fault held for 6 cycles and
+       a translation held for 11 cycles are reached under the assumptions of
+       ``bound``
+     - cover, depth 23
+     - 36 s
+   * - ``cover``
+     - A fault forwarded to the tracked request, and a replay that hits
+     - cover, depth 20
+     - 18 s
+
+The ``bound`` task proves the MSHR life ``M`` of the specification's Answer
+time section for the harness's own walker and return port. The walker takes
+a request within two cycles of ``wreq_valid`` and answers within two cycles
+of taking it. This stands for the walker's own answer bound, which is assumed
+here and checked for the walker by ``formal/walk``. A forward and a fill are granted within two cycles of their offer,
+S0 is busy for at most one cycle in a row, and no broadcast arrives, because
+the bound counts no invalidation. The task ties the IDs, the context bit, the
+epoch and the descriptor to zero, because the bound reads none of them, and
+two keys still differ in the VPN bit. With these values the terms of ``M``
+are as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Term
+     - Value
+     - Source
+   * - ``W``
+     - 7 cycles
+     - Proved. An MSHR leaves the walk phase (from entering the request
+       state to its result) within 7 cycles, and ``bound_cover`` reaches 7.
+   * - ``F``
+     - 4 cycles
+     - ``NUM_WAITERS`` forwards of two cycles each
+   * - ``K``
+     - 2
+     - Proved. An MSHR walks at most twice, once for each waiter that it
+       can hold, so the two waiters cap the six kinds of the specification.
+   * - ``M``
+     - 37 cycles
+     - ``K * (W + F + 3) + 3 * NUM_MSHRS + 3``
+
+Without a depth bound, ``bound`` proves that an MSHR holds a fault or an
+error for at most ``F + 3`` (7) cycles and a translation for at most
+``F + 3 * NUM_MSHRS + 3`` (13) cycles, walks at most ``K`` times, stays busy
+for at most ``M`` cycles, and forwards every miss that merges or allocates at
+S3 within ``M`` (37) cycles of its S3 cycle. The limits are proved as one property
+together with the invariants that make them inductive:
+
+* Every wait counter of the environment stays within its limit and is zero
+  while nothing is offered, and a walk is outstanding exactly while its MSHR
+  waits for the result, for one or two cycles.
+* The two MSHRs never both wait to send a walk while the walk request
+  register is empty.
+* An MSHR that walks holds a waiter of the walk's access type and privilege
+  and nothing to write, and an MSHR that holds a fault still has a waiter of
+  that kind or forwarded one in the last cycle.
+* From its second walk on, an MSHR is closed to merges and its waiters are of
+  the walk's kind, at most one of them while it walks.
+* The time since an MSHR was allocated is at most the sum of its finished
+  phases and the phase it is in, and no waiter has waited longer than its
+  MSHR has been allocated.
+
+This covers only the MSHRs' part of the answer time. The park wait and the
+composition into ``T_L2`` are checked in simulation by ``pst_l2slice_sva``
+and ``pst_l2_mshr_sva``.
+
+Run one task with ``sby -f pst_mshr.sby bound`` (or any other task) in
+``formal/mshr``. ``make formal`` runs the tasks of the file in parallel. The
+times above are the processor times that SymbiYosys reported for the file
+run as ``make formal`` runs it, but with two tasks at a time, on a machine
+shared with other jobs. Over four runs of the same proof, the time of
+``bound`` varied from 74 to 166 seconds. A failed
+``abc pdr`` task ends as ERROR without a trace, because the witness
+conversion stops, so run the same harness in ``bmc`` mode to see the trace.
+
 Limitations
 -----------
 

@@ -14,7 +14,7 @@ page: mode prove
 page: depth 6
 bound: mode prove
 bound_cover: mode cover
-bound_cover: depth 16
+bound_cover: depth 23
 cover: mode cover
 cover: depth 20
 
@@ -23,7 +23,7 @@ own: abc pdr
 once: smtbmc yices
 page: smtbmc yices
 bound: abc pdr
-bound_cover: smtbmc yices
+bound_cover: smtbmc boolector
 cover: smtbmc boolector
 
 [script]

@@ -774,21 +774,27 @@ module pst_mshr_formal (
   end
 
 `ifdef FORMAL_REACH
-  // Reach the longest walk phase, a second walk and a long fault
+  // Reach the longest walk phase, a second walk, a long fault and a long
+  // translation
   reg reach_walk;
   reg reach_again;
   reg reach_fault;
+  reg reach_result;
 
   always @(*) begin
-    reach_walk  = 1'b0;
-    reach_again = 1'b0;
-    reach_fault = 1'b0;
+    reach_walk   = 1'b0;
+    reach_again  = 1'b0;
+    reach_fault  = 1'b0;
+    reach_result = 1'b0;
     for (m = 0; m < NUM_MSHRS; m = m + 1) begin
       if (walk_phase_q[m] == WALK_PHASE) reach_walk = 1'b1;
       if (rounds_q[m] == 2 && walk_pend_q[m]) reach_again = 1'b1;
       if (result_phase_q[m] >= FAULT_PHASE - 1 &&
           u_dut.ms_rec_q[m][RREC_STATUS_LSB+:STATUS_W] != STATUS_OK)
         reach_fault = 1'b1;
+      if (result_phase_q[m] >= RESULT_PHASE - 2 &&
+          u_dut.ms_rec_q[m][RREC_STATUS_LSB+:STATUS_W] == STATUS_OK)
+        reach_result = 1'b1;
     end
   end
 
@@ -797,6 +803,7 @@ module pst_mshr_formal (
       cover (reach_walk);
       cover (reach_again);
       cover (reach_fault);
+      cover (reach_result);
     end
   end
 `else
