@@ -633,8 +633,8 @@ together with the invariants that make them inductive:
   MSHR has been allocated.
 
 This covers only the MSHRs' part of the answer time. The park wait and the
-composition into ``T_L2`` are checked in simulation by ``pst_l2slice_sva``
-and ``pst_l2_mshr_sva``.
+slice's answer bound, which build on ``M``, are checked in simulation by
+``pst_l2slice_sva`` and ``pst_l2_mshr_sva``.
 
 Run one task with ``sby -f pst_mshr.sby bound`` (or any other task) in
 ``formal/mshr``. ``make formal`` runs the tasks of the file in parallel. The
