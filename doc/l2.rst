@@ -552,31 +552,31 @@ the MSHRs store and return the other bits without deciding on them.
      - One open MSHR per key, no waiter on a free MSHR and one walk at a
        time per MSHR
      - abc pdr, unbounded
-     - 12 s
+     - 11 s
    * - ``once``
      - Every request is answered once and is held in exactly one place until
        then, and a parked request is kept whole
      - k-induction, depth 12
-     - 11 s
+     - 9 s
    * - ``page``
      - A waiter gets only its own page's result, and a fault reaches only the
        waiters of the walk's access type and privilege
      - k-induction, depth 6
-     - 15 s
+     - 10 s
    * - ``bound``
      - The MSHR answer bound below
      - abc pdr, unbounded
-     - 110 s
+     - 65 s
    * - ``bound_cover``
      - The longest walk phase, a second walk, a fault held for 6 cycles and
        a translation held for 11 cycles are reached under the assumptions of
        ``bound``
      - cover, depth 23
-     - 36 s
+     - 22 s
    * - ``cover``
      - A fault forwarded to the tracked request, and a replay that hits
      - cover, depth 20
-     - 18 s
+     - 24 s
 
 The ``bound`` task proves the MSHR life ``M`` of the specification's Answer
 time section for the harness's own walker and return port. The walker takes
@@ -640,8 +640,8 @@ Run one task with ``sby -f pst_mshr.sby bound`` (or any other task) in
 ``formal/mshr``. ``make formal`` runs the tasks of the file in parallel. The
 times above are the processor times that SymbiYosys reported for the file
 run as ``make formal`` runs it, but with two tasks at a time, on a machine
-shared with other jobs. Over four runs of the same proof, the time of
-``bound`` varied from 74 to 166 seconds. A failed
+shared with other jobs. Over five runs of the same proof, the time of
+``bound`` varied from 65 to 166 seconds. A failed
 ``abc pdr`` task ends as ERROR without a trace, because the witness
 conversion stops, so run the same harness in ``bmc`` mode to see the trace.
 
