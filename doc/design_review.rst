@@ -465,8 +465,8 @@ design.
      - low
      - ``M`` is now ``K * (W + F + 3) + 3 * NUM_MSHRS + 3``, and the
        answer-time monitor and the slice checker use it.
-     - ``formal/mshr`` task ``bound_bmc`` (fault held at most ``F + 3``
-       cycles, to a depth of 20), ``pst_l2_mshr_sva`` in the slice tests
+     - ``formal/mshr`` task ``bound`` (fault held at most ``F + 3``
+       cycles, unbounded), ``pst_l2_mshr_sva`` in the slice tests
 
 Review of the fill-window join
 ------------------------------

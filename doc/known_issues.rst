@@ -35,7 +35,7 @@ again and pass. ``.ci/run`` was not run again.
      - no latch, loop, undriven or multiply driven net; 192 registers without asynchronous reset, each waived with its reason in ``rtl/reset_waivers.txt``, none holding control state
      - ``make elab``
    * - proofs
-     - ``formal/sdn`` (shootdown, abc pdr), ``formal/nostale`` (no stale fill, abc pdr), ``formal/xbar`` (delivery, credits, fairness, return order and records, unbounded), ``formal/walk`` and ``formal/walk`` two-slice (no result without a request and at most one result, unbounded; answer bound to depth 60) and ``formal/mshr`` (ownership, single answers and own page unbounded; phase limits to depth 20) pass
+     - ``formal/sdn`` (shootdown, abc pdr), ``formal/nostale`` (no stale fill, abc pdr), ``formal/xbar`` (delivery, credits, fairness, return order and records, unbounded), ``formal/walk`` and ``formal/walk`` two-slice (no result without a request and at most one result, unbounded; answer bound to depth 60) and ``formal/mshr`` (ownership, single answers, own page and MSHR answer bound unbounded) pass
      - ``make formal``
    * - line, branch and expression coverage of the RTL
      - 99.7 % lines, 99.2 % branches, 98.6 % expressions (every file above 90 %; the least lines 98.8 % and branches 96.0 % in ``pst_l2slice.v``, the least expressions 94.9 % in ``pst_ras.v``), 65 of 65 cover points hit
@@ -246,14 +246,14 @@ Verification
 - The crossbar and MSHR proofs vary only a few bits of each key, ID and
   record, and the crossbar return proof took 832 s on a loaded machine
   against the 1,200 s limit per proof file.
-- The MSHR phase limits (``formal/mshr`` task ``bound_bmc``) are checked to 20
-  cycles only, with a walker that answers within 2 cycles and handshakes
-  within 2. An unbounded ``abc pdr`` proof of them closed on the RTL before
-  the fill window (268 s) but not in 14 minutes after it, and an end-to-end
-  answer proof reached frame 72 in 20 minutes without closing. The MSHR
-  answer bound is composed from the phase limits and checked in simulation
-  by ``pst_l2_mshr_sva``, whose new limits were not shown to fire. A failing
-  MSHR ``own`` property still ends as ERROR without a trace.
+- The MSHR answer bound (``formal/mshr`` task ``bound``) is proved with two
+  MSHRs and two waiters, so ``K`` is capped at 2 instead of six kinds, with a
+  walker that takes a request within 2 cycles and answers within 2, forwards
+  and fills granted within 2 cycles and no broadcast. The park wait and the
+  slice answer bound are checked in simulation only.
+- A failing ``abc pdr`` task of ``formal/mshr`` (``own`` or ``bound``) ends
+  as ERROR without a trace or property name, because SymbiYosys's witness
+  conversion stops. Run the harness in ``bmc`` mode to see which limit fails.
 - The expression points of ``rtl/pst_walk_ctl.v`` that no test reaches need a
   walk of over 1,048,575 cycles (2 points), a read and an update answer for
   one context in one cycle (8 points), or eight walkers for a case that the

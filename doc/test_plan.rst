@@ -778,18 +778,19 @@ Formal proofs
      - ``formal/mshr`` (task page)
      - unbounded (k-induction, depth 6)
    * - An MSHR walks within 7 cycles, holds a fault within 7 and a
-       translation within 13, and walks at most once per waiter, with a
-       walker that answers within 2 cycles and handshakes within 2
-     - ``formal/mshr`` (task bound_bmc), ``pst_l2_mshr_sva``
-     - 20 cycles (bounded)
+       translation within 13, walks at most twice, is busy at most ``M``
+       (37) cycles and answers every miss it takes within ``M``, with a
+       walker that takes a request within 2 cycles and answers within 2
+     - ``formal/mshr`` (task bound), ``pst_l2_mshr_sva``
+     - unbounded (abc pdr)
 
 The crossbar and MSHR proofs vary only a few bits of each key, ID and record
 (for example VPN bit 0 for the crossbar's slice choice, and one bit each of
 the VMID, the VPN, the source and the ID for the MSHRs), because the units move
-the other bits without deciding on them. The MSHR phase limits and the
-walker's answer bound are bounded because abc pdr did not close on them
-within the time of a CI proof, so the answer bounds of both units are
-composed from bounded checks and checked in simulation by their checkers. The
+the other bits without deciding on them. The walker's answer bound is
+bounded because abc pdr did not close on it within the time of a CI proof,
+so the walker's answer bound is composed from bounded checks and checked in
+simulation by its checker. The
 8-cycle return bound and the 13-cycle request bound are derived from the
 slice guide's rules, because the specification gives only the round-robin
 order.
