@@ -43,7 +43,7 @@ module pst_walk_formal (
 
   // Walk limit and answer bounds of the specification
   // A limit of 16 lets a walk read descriptors and make updates before it
-  // expires. At 4 every walk expired ahead of its first read.
+  // expires. At 4 every walk would expire before its first read.
   localparam [CSR_TIMEOUT_W-1:0] TIMEOUT = 20'd16;
   localparam T_END = 8 * NUM_WALKERS + 32;
   localparam WALK_BOUND = TIMEOUT + T_END;
@@ -108,8 +108,9 @@ module pst_walk_formal (
   integer cut_i;
 
   always @(*) begin
-    for (cut_i = 0; cut_i < NUM_SLICES; cut_i = cut_i + 1)
-    wreq[cut_i*WREQ_W+:WREQ_W] = pst_cut_request(wreq_free[cut_i*REQ_FREE_W+:REQ_FREE_W]);
+    for (cut_i = 0; cut_i < NUM_SLICES; cut_i = cut_i + 1) begin
+      wreq[cut_i*WREQ_W+:WREQ_W] = pst_cut_request(wreq_free[cut_i*REQ_FREE_W+:REQ_FREE_W]);
+    end
 
     rd_rsp_data = {DESC_W{1'b0}};
     rd_rsp_data[11:0] = rd_rsp_free[11:0];
