@@ -287,7 +287,9 @@ draft of the change and are closed in the specification as committed. Rows
      - The walk timeout also ends a walk whose read waits for an ID or for
        the port, and Walk timeout states ``T_end``.
      - ``axi_port_stall`` and the ARREADY half of ``walk_port_timeout``;
-       ``top_axi_stall`` fails (listed in the known issues)
+       ``top_axi_stall`` fails (listed in the known issues). ``formal/walk``
+       tasks ``bound_one`` and ``bound_two`` prove the walker's answer bound
+       without a depth bound at a walk limit of 16.
    * - 28
      - ``T_L1``, ``R_L1`` and ``T_end`` have no values, so the bound cannot
        be computed, and a TLB's one request register can wait at a stopped

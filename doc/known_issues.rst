@@ -35,7 +35,7 @@ again and pass. ``.ci/run`` was not run again.
      - no latch, loop, undriven or multiply driven net; 192 registers without asynchronous reset, each waived with its reason in ``rtl/reset_waivers.txt``, none holding control state
      - ``make elab``
    * - proofs
-     - ``formal/sdn`` (shootdown, abc pdr), ``formal/nostale`` (no stale fill, abc pdr), ``formal/xbar`` (delivery, credits, fairness, return order and records, unbounded), ``formal/walk`` and ``formal/walk`` two-slice (no result without a request and at most one result, unbounded; answer bound to depth 60) and ``formal/mshr`` (ownership, single answers, own page and MSHR answer bound unbounded) pass
+     - ``formal/sdn`` (shootdown, abc pdr), ``formal/nostale`` (no stale fill, abc pdr), ``formal/xbar`` (delivery, credits, fairness, return order and records, unbounded), ``formal/walk`` and ``formal/walk`` two-slice (no result without a request, at most one result and the answer bound, all unbounded by k-induction at a walk limit of 16) and ``formal/mshr`` (ownership, single answers, own page and MSHR answer bound unbounded) pass
      - ``make formal``
    * - line, branch and expression coverage of the RTL
      - 99.7 % lines, 99.2 % branches, 98.6 % expressions (every file above 90 %; the least lines 98.8 % and branches 96.0 % in ``pst_l2slice.v``, the least expressions 94.9 % in ``pst_ras.v``), 65 of 65 cover points hit
@@ -273,22 +273,14 @@ Verification
 - A mutation row whose line is deleted while an identical line remains is
   applied to that other line, and a row whose text is gone does not fail
   ``make mutants``.
-- The walker's answer bound (``formal/walk``, tasks ``bound_one`` and
-  ``bound_two``) is checked only to depth 60. That covers requests accepted
-  in the first six cycles after reset and no walk restarted by an
-  invalidation. Unbounded ``abc pdr`` runs at one slice, with and without
-  ``scorr; dc2`` and with ABC's anytime schedule on and off, were stopped
-  undecided at frames 48 to 56 after up to 16 minutes (walker guide,
-  Exactly-once proof). Neither k-induction nor an unbounded ``bound_two``
-  was tried.
-- The walker proofs fix the walk limit at 4 and cut the data inputs (walker
-  guide). A cover run at that limit reached a timeout result at cycle 12 and
-  no translation by cycle 25, where it was stopped, so the proofs mostly see
-  walks that end by timeout or fault, and translations are checked only in
-  simulation.
-- On a loaded machine the walker proof ``owned_two`` took 1,517 s of wall
-  time, over the 1,200 s that ``make formal`` gives each proof file, so the
-  target can fail for time alone on a busy machine.
+- The walker proofs fix the walk limit at 16 and two contexts and cut the
+  data inputs (walker guide, Exactly-once proof). The cover task reaches a
+  translation by cycle 17, but walks longer than 16 cycles before expiry,
+  such as cold nested walks, are checked only in simulation.
+- The walker proofs' invariants name internal signals of ``pst_walk``
+  (walker guide, Exactly-once proof). A change to the phase encoding or the
+  context registers must be carried into the harness, or the induction step
+  fails and the task falls back to pdr or its 600 s limit.
 - The no-stale-fill proof (``formal/nostale``) has abstract walker, slice,
   crossbar and L1 agents with restricted tag and page bits. Its checker
   ``pst_nostale_sva`` runs in every top-level test, but a planted stale fill is

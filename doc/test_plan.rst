@@ -736,13 +736,13 @@ Formal proofs
        contexts and one or two slices
      - ``formal/walk`` (tasks ``owned_one``, ``once_one``, ``owned_two``,
        ``once_two``), ``pst_walk_once_sva`` in the walker and top-level tests
-     - unbounded (abc pdr)
+     - unbounded (k-induction, depth 8)
    * - Every accepted walk request is answered within ``WALK_TIMEOUT +
        T_end`` cycles (twice that after a descriptor that stales the walk),
-       at a walk limit of 4
+       at a walk limit of 16
      - ``formal/walk`` (tasks ``bound_one``, ``bound_two``),
        ``pst_walk_once_sva``
-     - 60 cycles (bounded)
+     - unbounded (k-induction, depth 8)
    * - Every request the crossbar takes reaches the slice its hash selects
        once, in the next cycle, with its whole payload, and at most one per
        slice per cycle, on ``pst_xbar`` with two cores and two slices
@@ -787,10 +787,7 @@ Formal proofs
 The crossbar and MSHR proofs vary only a few bits of each key, ID and record
 (for example VPN bit 0 for the crossbar's slice choice, and one bit each of
 the VMID, the VPN, the source and the ID for the MSHRs), because the units move
-the other bits without deciding on them. The walker's answer bound is
-bounded because abc pdr did not close on it within the time of a CI proof,
-so the walker's answer bound is composed from bounded checks and checked in
-simulation by its checker. The
+the other bits without deciding on them. The
 8-cycle return bound and the 13-cycle request bound are derived from the
 slice guide's rules, because the specification gives only the round-robin
 order.
@@ -1018,15 +1015,15 @@ The first check that failed is named for each killed row.
    * - 68
      - ``pst_walk_out.v``
      - ``formal:walk/pst_walk.sby``
-     - Survived (dropped result): this proof checks no answer bound
+     - Killed, ``bound_one`` (invariant ``a_walk_held`` at step 17, dropped result)
    * - 69
      - ``pst_walk_ctl.v``
      - ``formal:walk/pst_walk.sby``
-     - Killed, the one-result assertion fails at step 13 (duplicated result)
+     - Killed, ``once_one`` (``a_walk_once`` at step 24, duplicated result)
    * - 70
      - ``pst_walk_ctl.v``
      - ``formal:walk/pst_walk.sby``
-     - Survived (result held forever): this proof checks no answer bound
+     - Killed, ``bound_one`` (invariant ``a_walk_late`` at step 52, result held forever)
    * - 71
      - ``pst_l2_mshr.v``
      - ``formal:mshr/pst_mshr.sby:once``
@@ -1044,13 +1041,9 @@ The first check that failed is named for each killed row.
      - ``l2slice_random``
      - Killed, a hit returned although the request fails its permission check (cycle 882)
 
-Rows 68 to 73 are the dropped, duplicated and held results that the walker and
-MSHR proofs must catch. This tree's walker proof checks at most one result per
-cycle and only for a waiting request, and the MSHR task ``once`` checks that
-a request is held in exactly one place and answered once, so neither checks an
-answer bound and rows 68, 70 and 73 survive. When the walker proof gains its
-bound task, ``formal:walk/pst_walk.sby`` runs every task of the file and fails
-the row if any fails.
+Rows 68 to 70 and 74 to 76 are the dropped, duplicated and held results
+that the walker and MSHR proofs must catch. A row that names a proof file
+without a task runs every task of the file and is killed if any fails.
 
 Processor time
 ~~~~~~~~~~~~~~
