@@ -807,12 +807,12 @@ routing along the edges of the small units.
      - passes: every net routed, no DRC or antenna violation
    * - ``xbar``
      - ``NUM_CORES=2``, ``NUM_SLICES=2``
-     - 13,843
-     - 1,710.0
-     - 158.2
-     - 37.2
-     - 601.9
-     - 2.9
+     - 13,498
+     - 1,684.3
+     - 217.9
+     - 24.0
+     - 624.6
+     - 0.8
      - passes: every net routed, no DRC or antenna violation
    * - ``ras``
      - ``NUM_CORES=2``, ``NUM_SLICES=2``
@@ -851,11 +851,12 @@ routing along the edges of the small units.
      - 1.8
      - passes: every net routed, no DRC or antenna violation
 
-``sdn`` took 21 minutes, ``axi`` 29 minutes, ``csr`` 42 minutes and ``xbar``
-97 minutes (70 of them in detailed routing, 4.8 GB peak) on a shared
-machine. The worst setup path of ``xbar`` runs from the miss-request input
-``l1_mreq`` to the output ``l1_mreq_ready`` through both port budgets, and its
-worst hold path at BC is ``xbar_won_q[1]`` to ``xbar_slot_held_q[5]``.
+``sdn`` took 21 minutes, ``axi`` 29 minutes and ``csr`` 42 minutes on a
+shared machine. ``xbar``, on the RTL with the crossbar's reset gate, took 66
+minutes (56 of them in detailed routing, 4.7 GB peak) while two larger units
+were placed and routed beside it. On the RTL before the reset gate its worst
+setup path ran from the miss-request input ``l1_mreq`` to the output
+``l1_mreq_ready`` through both port budgets.
 ``ras`` took 25 minutes. Its worst setup path runs from the event input
 ``slice_event`` to ``ras_inc_s1``, and its worst hold path at BC, with
 0.4 ps, from the input ``csr_count_clear`` to a counter flop, so routing took

@@ -144,15 +144,15 @@ BC the fast corner, all routed with no DRC or antenna violation):
 | `csr` | `NUM_CORES=2`, `NUM_SLICES=2`, `NUM_WALKERS=8` | 6,122 | 710.4 | 129.6 | 34.8 | 596.6 | 1.4 |
 | `ras` | `NUM_CORES=2`, `NUM_SLICES=2` | 7,781 | 886.3 | 468.6 | 29.9 | 1,057.0 | 0.4 |
 | `adupd` | `NUM_WALKERS=8` | 11,647 | 1,473.3 | 72.2 | 23.5 | 545.8 | 0.3 |
-| `xbar` | `NUM_CORES=2`, `NUM_SLICES=2` | 13,843 | 1,710.0 | 158.2 | 37.2 | 601.9 | 2.9 |
+| `xbar` | `NUM_CORES=2`, `NUM_SLICES=2` | 13,498 | 1,684.3 | 217.9 | 24.0 | 624.6 | 0.8 |
 | `pwc` | 8 entries in each of `S1WC`, `S2WC`, `NTLB` | 27,561 | 3,791.1 | 87.4 | 30.0 | 825.8 | 1.8 |
 | `itlb` | `ENTRIES=8`, `NUM_PORTS=1`, `IS_ITLB=1` | 37,163 | 5,172.7 | 222.5 | 28.5 | 693.4 | 1.8 |
 
 Each row is measured by `syn/pnr.sh <unit>`, which `make pnr` runs for
 every unit. The `sdn`, `axi` and `csr` layouts are of an earlier tree with
-the same RTL for those units. The `xbar` and `pwc` layouts are of the RTL
-before the crossbar's reset gate and the walk-cache filled bit. The `itlb`
-layout is of this tree.
+the same RTL for those units. The `pwc` layout is of the RTL before the
+walk-cache filled bit. The `xbar` and `itlb` layouts are of this tree's RTL
+for those units.
 `doc/synthesis.rst` gives the worst paths and the run times.
 
 ## Known issues
