@@ -287,7 +287,9 @@ draft of the change and are closed in the specification as committed. Rows
      - The walk timeout also ends a walk whose read waits for an ID or for
        the port, and Walk timeout states ``T_end``.
      - ``axi_port_stall`` and the ARREADY half of ``walk_port_timeout``;
-       ``top_axi_stall`` fails (listed in the known issues)
+       ``top_axi_stall`` fails (listed in the known issues). ``formal/walk``
+       tasks ``bound_one`` and ``bound_two`` prove the walker's answer bound
+       without a depth bound at a walk limit of 16.
    * - 28
      - ``T_L1``, ``R_L1`` and ``T_end`` have no values, so the bound cannot
        be computed, and a TLB's one request register can wait at a stopped
@@ -465,8 +467,8 @@ design.
      - low
      - ``M`` is now ``K * (W + F + 3) + 3 * NUM_MSHRS + 3``, and the
        answer-time monitor and the slice checker use it.
-     - ``formal/mshr`` task ``bound_bmc`` (fault held at most ``F + 3``
-       cycles, to a depth of 20), ``pst_l2_mshr_sva`` in the slice tests
+     - ``formal/mshr`` task ``bound`` (fault held at most ``F + 3``
+       cycles, unbounded), ``pst_l2_mshr_sva`` in the slice tests
 
 Review of the fill-window join
 ------------------------------
