@@ -65,7 +65,7 @@ again and pass. ``.ci/run`` was not run again.
      - passed on an earlier tree's netlist, with the C++ compile run by hand with the script's command; not rerun on this tree
      - ``make netlist-test`` (outside CI)
    * - protocol models
-     - 21 of 22 configurations give their expected result; ``slice_rtl`` runs past its 300 s limit (``doc/models.rst``)
+     - 34 of 34 configurations give their expected result, 14.4 processor-minutes on two threads; ``slice`` and ``slice_rtl`` check progress with lookups of one context (``doc/models.rst``)
      - ``make model`` (outside CI)
 
 Known issues
@@ -295,15 +295,17 @@ Verification
   reset, not only those that act on the lookup. At a walk limit of 1,000
   cycles every walk of ``top_bound_stress`` ends in ``TIMEOUT``, so successful
   walks under that stress are covered by ``top_bound_stress_b`` only.
-- The Murphi models are small (one context, two pages, one or two filters
-  and MSHRs, no faults or updates; the park model has one MSHR, two park
-  slots and no invalidations). ``doc/models.rst`` lists what they leave out.
-- The ``slice_rtl`` configuration of ``make model`` runs past its 300 s limit
-  in the progress check on this machine (about 1.69 million states, its
-  state search ends without an error), so it counts as failed. The other 21
-  configurations give their expected result. ``make model`` stays outside CI,
-  because the whole set took 46 minutes on two threads of a loaded machine.
-- The Murphi models were not updated for the fill-window join.
+- The Murphi models are small. The window configurations have one set of
+  two ways, one filter and two MSHRs, with one park slot when stores are
+  modelled and two with loads only. They leave out waiters, forwards, page
+  sizes and the round-robin fill pick. ``doc/models.rst`` lists what the
+  models leave out.
+- Progress of the two-set slice configurations is checked only with lookups
+  of one context, because the full-size progress check runs in one thread
+  and ran past the 300 s limit on a loaded machine.
+- ``make model`` stays outside CI. The whole set takes 14.4
+  processor-minutes on two threads, which would add about a sixth to the
+  processor time of the two-core CI run.
 - ``axi_port_stall`` reaches a read taken in its cancel cycle only on some
   seeds (4 of seeds 4 to 9), and the memory-port unit testbench's coverage of
   retry exhaustion and write errors also depends on the seed.
