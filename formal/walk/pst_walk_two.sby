@@ -4,22 +4,24 @@ once_two once
 bound_two bound
 
 [options]
-owned: mode prove
-once: mode prove
-bound: mode bmc
-bound: depth 60
+mode prove
+depth 8
+timeout 600
 
 [engines]
-owned: abc pdr
-once: abc pdr
-bound: abc bmc3
+smtbmc yices
+# Turn off the anytime schedule that SymbiYosys gives pdr, with which deep traces took longer to find
+abc pdr -l
 
 [script]
-read_verilog -sv -formal -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv
-once: chparam -set CHECK 1 pst_walk_formal
-bound: chparam -set CHECK 2 pst_walk_formal
-chparam -set NUM_SLICES 2 pst_walk_formal
+owned: read_slang -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv --top pst_walk_formal -G CHECK=0 -G NUM_SLICES=2
+once: read_slang -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv --top pst_walk_formal -G CHECK=1 -G NUM_SLICES=2
+bound: read_slang -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv --top pst_walk_formal -G CHECK=2 -G NUM_SLICES=2
 prep -top pst_walk_formal
+memory_map
+flatten
+techmap t:$shiftx
+setundef -anyseq
 async2sync
 setundef -init -zero
 
