@@ -453,11 +453,11 @@ design.
        in one cycle: by 41.2 ps in a first run and by 100.1 ps (398
        endpoints, TNS -21,130.3 ps) on the current RTL.
      - high
-     - Not fixed. The fix registers the selected entry and its valid, parity
-       and filled bits at the end of S1 and moves the parity check, the clear
-       and the answer to S2, which adds a cycle to the walk-cache lookup and
-       needs its own review. It is listed as a known issue.
-     - ``make synth``
+     - The lookup takes three cycles (``PWC_LAT`` 3). The select and the
+       read of the record are in the second, and the parity check, the
+       answer, the clear and the error count work on a registered copy in
+       the third. Rows 41 to 45 are the review of that change.
+     - ``make synth`` (230.0 ps worst slack, no failing endpoint)
    * - 37
      - An MSHR whose waiters hold six access-type and privilege kinds makes
        five faulting walks and then a translation. Each result costs three
@@ -530,3 +530,57 @@ shown, and each was fixed after the RTL had landed in its first form.
      - low
      - The slice guide states the rules as built.
      - ``l2slice_window``, ``l2slice_window_inv``
+   * - 41
+     - A lookup is issued in cycle ``t - 1`` and a descriptor that covers its
+       selected entry is broadcast in ``t``. With the three-cycle lookup the
+       lookup copies the entry in ``t`` and answers a miss, because the entry
+       was cleared at the end of its select cycle. The walk-cache guide and
+       the unit test's strict reference still expected a hit, because a
+       descriptor was in effect only for lookups issued in ``t + 1`` or
+       later. The same holds when the descriptor clears only the deeper of
+       two hitting levels.
+     - low
+     - The walk-cache guide and the unit contracts state the second stale
+       rule: a lookup answers a miss from a structure whose selected entry is
+       cleared or rewritten at the end of its select cycle. The reference
+       requires that miss when every deepest live entry is cleared and
+       accepts it when some are.
+     - ``pwc_s1``, ``pwc_s2``, ``pwc_long_s3`` (a descriptor from one cycle
+       before to three cycles after a lookup, on all three structures and on
+       an S1WC key at two levels; fails with the second stale rule removed)
+   * - 42
+     - The walk-cache guide said that ``pst_pwc_sva`` checks every hit
+       against a lookup issued two cycles before. A lookup in cycle 200 with
+       no lookup in 201 is answered in 203.
+     - low
+     - The guide and the checker use ``PWC_LAT``, and the checker also
+       requires every error event to follow a lookup ``PWC_LAT`` cycles
+       earlier.
+     - ``pwc_s1``, ``pwc_s2``, ``pwc_long_s3``
+   * - 43
+     - The architecture, walk-cache and walker guides gave the two-cycle
+       latency, and the walker guide's expiry bound held for up to 18
+       contexts. With three cycles the bound ``9 * NUM_WALKERS + 3 * PWC_LAT
+       + 8`` stays inside ``T_end`` for up to 15.
+     - low
+     - The guides state three cycles and 15 contexts (``NUM_WALKERS`` is 8).
+     - document only
+   * - 44
+     - The walker figures (``walk_perf``, the proofs' cover depths and run
+       times) were measured with the two-cycle lookup. A warm walk makes two
+       lookups, so each walk takes about two cycles longer.
+     - low
+     - ``walk_perf`` and the walker proofs were run again with ``PWC_LAT``
+       3.
+     - ``walk_perf`` (5.24 walks per 100 cycles, target 4), ``make formal``
+   * - 45
+     - The copy registers of the new select stage had no reset. A
+       ``selected`` flag that kept its value through a reset would check a
+       copy from before the reset in the first cycle after it, raising a
+       parity event with no lookup or a hit that no lookup owns.
+     - medium
+     - ``selected`` and the one-hot select are reset. The copy registers are
+       listed in the reset waivers with their reason.
+     - ``make elab``, the two reset cases of the ``pwc`` tests (a reset pulse
+       while a corrupt copy waits for its check fails with the flag's reset
+       removed)
