@@ -50,7 +50,7 @@ again and pass. ``.ci/run`` was not run again.
      - 47.5 minutes (2,851 s) and 94.8 processor-minutes on ``taskset -c 0,1`` with ``nproc`` 2: test 2,847 s (43.5), formal 1,965 s (11.5), mutants 1,691 s (37.3), elab 793 s (1.8), lint 395 s (0.6), coverage 3 s (0.1); other processes were kept off those two cores
      - ``.ci/run``
    * - slow-corner timing of the two-core build, unplaced
-     - 898,047 cells; fails setup by 100.1 ps (TNS -21,130.3 ps, 398 endpoints, all in ``pst_pwc``); no path between units under the 222 ps margin (worst 541.3 ps)
+     - 881,118 cells; setup met, worst slack 230.0 ps, no endpoint under the 222 ps margin; worst path between units 555.0 ps (on the RTL before the walker's clear task and the L2 hit check's shared permission function, both proved equivalent for every input a TLB sends)
      - ``make synth`` (outside CI), see ``doc/synthesis.rst``
    * - slow-corner timing, unplaced, every unit at layout size
      - every unit met the 222 ps margin on earlier RTL; the least was ``pst_pwc`` with 226.7 ps. Not rerun on this tree
@@ -79,14 +79,13 @@ Failing tests: none. ``dv/known_failures.txt`` is empty.
 Timing, synthesis and layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The two-core, two-slice build fails setup in ``make synth`` by 100.1 ps
-  (TNS -21,130.3 ps, 398 endpoints, all in ``pst_pwc``). The S1WC lookup
-  stage selects an entry, reads it through a 64-way multiplexer, checks its
-  parity and clears it and counts the error in one cycle. The fix,
-  registering the selected entry and its valid, parity and filled bits at
-  the end of S1 and checking parity in S2, changes the walk-cache lookup
-  latency and was not made. The run maps the build with the flow's area
-  script, and an earlier run of the same stage gave -41.2 ps.
+- No walk-cache test requires the miss when a fill rewrites the selected
+  entry at the end of its select cycle. Only the wide phase fills a
+  structure past capacity, and it accepts any miss.
+- In ``make synth`` the S1WC replacement path of ``pst_pwc`` (touch bits,
+  victim choice over 64 entries, fill enable) clears the 222 ps margin by
+  8.0 ps only. The mapping of a stage moves by tens of picoseconds between
+  runs.
 - The full-size design (``syn/synth.sh full``) has not been synthesized. With
   one module per kind of unit and the speed script it was stopped after 95
   minutes while mapping ``pst_pwc``, and it has not been run with the area
@@ -155,9 +154,10 @@ Timing, synthesis and layout
 - The reset waivers are argued from the RTL and backed by runs from all-zero,
   all-one and random start values, not proven. The check reads the layout
   build only, and it trusts a flop with an asynchronous load as reset.
-- Yosys warns of multiple drivers on the module-level loop integers
-  ``lvl_idx`` and ``sel_idx`` of ``pst_pwc_store`` and ``ctx_dec`` of
-  ``pst_walk_ctl``. They drive only loop counters.
+- Yosys has warned of multiple drivers on module-level loop integers of
+  ``pst_pwc_store`` and on ``ctx_dec`` of ``pst_walk_ctl``. They drive only
+  loop counters. The warning was not found in the logs of the last
+  ``make elab`` and ``make synth`` runs.
 
 Design
 ~~~~~~

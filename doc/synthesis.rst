@@ -724,7 +724,7 @@ the duplicate check.
      - 24,025.8
      - -27.2
      - ``u_ntlb/pwc_used``
-   * - This tree (registered touches)
+   * - Registered touches
      - 169,363
      - 28,085
      - 24,241.1
@@ -736,7 +736,9 @@ Yosys cell report of the mapped netlist, slack from ``syn/sta.sh`` at the
 slow corner. The before row is the RTL of the commit that precedes the
 shared compare. The after row is the shared compare with the replacement
 bits set from the selection, before the change described below, and it
-misses timing. The last row is the RTL of this tree.
+misses timing. The last row registers the touches, before the filled bit
+and the three-cycle lookup. ``syn/synth.sh pwc`` was not run on this tree,
+whose walk-cache paths are given by ``make synth`` (see Two-core build).
 
 Yosys alone gives the generic counts below, reading ``rtl/pst_pwc_store.v``
 and ``rtl/pst_pwc.v`` with ``read_slang`` and running
@@ -773,8 +775,8 @@ the key select of the NTLB, the entry compares, the duplicate check and the
 fill enable into the not-recently-used bits (-27.2 ps). The S1WC and S2WC
 have the same path from ``s1_lk_valid`` and ``sdn_bc_valid`` with 97.1 ps and
 134.6 ps, and the page register of the error event in ``pst_pwc`` is reached
-from the S1WC parity check with 219.9 ps. In this tree the touches of a cycle
-are registered and folded into the bits in the next cycle, which chooses the
+from the S1WC parity check with 219.9 ps. With the touches of a cycle
+registered and folded into the bits in the next cycle, which chooses the
 same victims, and the event page is selected after its flops. The unit then
 meets timing with 226.7 ps, 4.7 ps above the margin, and its worst path runs
 from the broadcast descriptor (``sdn_bc_desc``) into the NTLB records.
@@ -1064,12 +1066,10 @@ Known issues
 * The full-size synthesis did not finish (see Full-size build), so the
   full-size cell counts, timing and paths between units are not measured.
   It has not been run with the area script.
-* In the two-core build ``pst_pwc`` fails setup by 100.1 ps (total negative
-  slack -21,130.3 ps) in the S1WC lookup stage with the area script of
-  ``make synth`` (see Two-core build).
-* Only ``sdn``, ``axi`` and ``csr`` have a finished layout (see Layout
-  results), and their hold slack at BC is 1.4 to 2.8 ps.
-  ``make pnr`` does not wait for free memory before routing.
+* ``walk``, ``l1tlb`` and ``l2slice`` have no finished layout (see Layout
+  results), and the hold slack at BC of the finished units is 0.3 to 2.8 ps.
+* In ``make synth`` the S1WC replacement path of ``pst_pwc`` (touch bits,
+  victim choice, fill enable) clears the 222 ps margin by 8.0 ps only.
 * Port delays are taken from one flop's clock pin, so skew between that flop
   and the others is left to the 50 ps uncertainty, and the neighbour's
   insertion delay is assumed equal to the unit's own.
@@ -1083,16 +1083,8 @@ Known issues
   Hold is checked only in layout.
 * The mapping of ``pst_pwc`` takes about an hour with the flow's ABC
   script (``syn/synth.sh pwc``), most of it in the S1WC store.
-* ``pst_pwc`` meets the margin by 4.7 ps only (226.7 ps), on the path from
-  the broadcast descriptor into the NTLB records. The filled bit of each
-  entry was added after that run and was not synthesized. It adds one AND
-  gate after the parity check, whose paths had at least 287.3 ps of slack
-  in that netlist (``u_ntlb/valids``, by OpenSTA on the netlist of
-  ``syn/synth.sh pwc``).
-* The S1WC lookup stage still selects an entry, reads it through a 64-way
-  multiplexer and checks its parity in one cycle, and the parity result
-  clears the entry in the same cycle. This is the longest path of
-  ``pst_pwc`` after the replacement bits (see Walk-cache area).
+* ``syn/synth.sh pwc`` (the speed script) was last run before the filled
+  bit and the three-cycle lookup, and met the margin by 4.7 ps (226.7 ps).
 * The module sharing of ``syn/synth.sh`` relies on an option that the slang
   frontend marks experimental.
 * The netlist checks ran on the RTL before the last three RTL changes, and
