@@ -983,7 +983,7 @@ The first check that failed is named for each killed row.
    * - 60
      - ``pst_pwc_store.v``
      - ``pwc_s1``
-     - Killed, an unexpected error event at cycle 66
+     - Killed, an unexpected error event at cycle 82
    * - 61
      - ``pst_l1tlb.v``
      - ``l1tlb_dtlb_random``
@@ -1003,7 +1003,7 @@ The first check that failed is named for each killed row.
    * - 65
      - ``pst_pwc.v``
      - ``pwc_s1``
-     - Killed, live entries disagree with the arrays at cycle 111
+     - Killed, live entries disagree with the arrays at cycle 76
    * - 66
      - ``pst_sram_1p.v``
      - ``l2slice_random``
@@ -1026,16 +1026,28 @@ The first check that failed is named for each killed row.
      - Killed, ``bound_one`` (invariant ``a_walk_late`` at step 52, result held forever)
    * - 71
      - ``pst_l2_mshr.v``
-     - ``formal:mshr/pst_mshr.sby:once``
-     - Killed, the engine's counterexample at frame 15 (dropped answer), after which the witness converter stopped with an error
+     - ``l2slice_starve``
+     - Killed, ``a_open_held`` of ``pst_l2_mshr_sva`` at cycle 175
    * - 72
      - ``pst_l2_mshr.v``
-     - ``formal:mshr/pst_mshr.sby:once``
-     - Killed, the engine's counterexample at frame 19 (duplicated answer), after which the witness converter stopped with an error
+     - ``l2slice_starve``
+     - Killed, ``a_held_once`` of ``pst_l2_mshr_sva`` at cycle 1,675
    * - 73
      - ``pst_l2_mshr.v``
+     - ``l2slice_starve``
+     - Killed, ``a_park_bound`` of ``pst_l2slice_sva`` at cycle 79,195
+   * - 74
+     - ``pst_l2_mshr.v``
      - ``formal:mshr/pst_mshr.sby:once``
-     - Survived (answer held forever): this task checks no answer bound
+     - Killed (waiter not set, dropped answer)
+   * - 75
+     - ``pst_l2_mshr.v``
+     - ``formal:mshr/pst_mshr.sby:once``
+     - Killed (forward request held on, duplicated answer)
+   * - 76
+     - ``pst_l2_mshr.v``
+     - ``formal:mshr/pst_mshr.sby:bound``
+     - Killed, abc pdr fails the bound at frame 15 (MSHR never requests its walk, answer held forever)
    * - 77
      - ``pst_access.vh``
      - ``l2slice_random``
@@ -1062,16 +1074,16 @@ row or baseline.
    * - 1 to 30, with 15 baselines and the proofs of rows 16 and 28
      - 25.4 minutes (rows 15.6, baselines 4.9, proofs 4.9)
      - ``scripts/mutants.py run --rows 1-30 --jobs 2``
-   * - 31 to 73, with 18 baselines and the proof of row 57
-     - 16.5 minutes (rows 13.4, baselines 2.2, proof 0.8)
-     - ``scripts/mutants.py run --origin placed --jobs 2``
+   * - 31 to 77, with 19 baselines and the proof of row 57
+     - 25.9 minutes (rows 17.6, baselines 7.4, proof 0.8): 44 killed, row 57 proved equivalent, row 48 survived (waived)
+     - ``scripts/mutants.py run --rows 31-77 --jobs 3``
 
-The whole table therefore costs at most 41.9 processor-minutes, less where the
+The whole table therefore costs at most 51.3 processor-minutes, less where the
 two halves share a baseline (``make mutants-all`` was not timed as one run).
-The placed rows cost 1 to 33 processor-seconds each, apart from rows 49 and
-51 (130 seconds each) and row 57 (152 seconds with its proof). CI runs rows
-1 to 30 and the proof rows 68 to 76, which cost a few processor-seconds to
-half a minute each. In the two-core CI run of this tree ``make mutants``
+The placed rows cost 1 to 86 processor-seconds each, apart from the two
+walker rows of 101 and 141 seconds and row 57 (162 seconds with its proof).
+CI runs rows 1 to 30 and the proof rows 68 to 76, which cost a few
+processor-seconds to a minute and a half each. In the two-core CI run of this tree ``make mutants``
 took 37.2 processor-minutes, and rows 31 to 67 took 19.5 on their own (see
 the Known issues page).
 
