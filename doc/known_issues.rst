@@ -43,8 +43,8 @@ again and pass. ``.ci/run`` was not run again.
    * - mutation table in CI, rows 1 to 30 and 68 to 76 (deliberate test bugs)
      - 37 killed, row 16 proved equivalent by ``dv/eqy/row16.eqy`` and row 28 by ``dv/eqy/row28.sby``; rows 68 to 70 and 74 to 76 are killed by the walker and MSHR proofs
      - ``make mutants``
-   * - the other mutation rows, 31 to 67
-     - run on this tree with ``scripts/mutants.py run --rows 31-67`` (19.5 processor-minutes): 34 killed, row 57 proved equivalent by ``dv/eqy/row57.eqy``, row 48 waived, row 37 gone with its line and taken out; the whole table has not been run as one ``make mutants-all``
+   * - the placed mutation rows, 31 to 77
+     - run on this tree with ``scripts/mutants.py run --rows 31-77 --jobs 3`` (25.9 processor-minutes): 44 killed, row 57 proved equivalent by ``dv/eqy/row57.eqy``, row 48 waived; the whole table has not been run as one ``make mutants-all``
      - ``make mutants-all`` (outside CI)
    * - CI wall time, two cores
      - 47.5 minutes (2,851 s) and 94.8 processor-minutes on ``taskset -c 0,1`` with ``nproc`` 2: test 2,847 s (43.5), formal 1,965 s (11.5), mutants 1,691 s (37.3), elab 793 s (1.8), lint 395 s (0.6), coverage 3 s (0.1); other processes were kept off those two cores
@@ -312,8 +312,8 @@ Verification
 - Mutation row 48 (the round-robin pointer held at zero) is waived. No test
   checks an arbiter's pick order, and ``l2slice_starve`` only moves from a
   worst park of 216 to 227 cycles.
-- CI runs mutation rows 1 to 30 and the walker proof rows 68 to 70. The
-  other placed rows run in ``make mutants-all``, outside CI.
+- CI runs mutation rows 1 to 30 and the proof rows 68 to 76. The other
+  placed rows run in ``make mutants-all``, outside CI.
 - For mutation rows 71 and 72, SymbiYosys's trace converter crashes after
   ``abc bmc3`` finds a counterexample, and ``scripts/mutants.py`` counts the
   engine's verdict.
