@@ -314,8 +314,8 @@ Verification
   worst park of 216 to 227 cycles.
 - CI runs mutation rows 1 to 30 and the proof rows 68 to 76. The other
   placed rows run in ``make mutants-all``, outside CI.
-- For mutation rows 71 and 72, SymbiYosys's trace converter crashes after
-  ``abc bmc3`` finds a counterexample, and ``scripts/mutants.py`` counts the
+- For mutation row 76, SymbiYosys's trace converter crashes after
+  ``abc pdr`` finds a counterexample, and ``scripts/mutants.py`` counts the
   engine's verdict.
 
 Later work, not built: five-level guest paging, 16 KiB and 64 KiB host
