@@ -149,7 +149,10 @@ At S2 an entry counts as valid only if its pair was set when the set was read
 and is still set. A hit that fails the request's permission check (fetch
 needs X, load needs R, store needs W and the dirty bit, a user access needs
 U) is a miss, and the entry is cleared so that the walk's result replaces it.
-When several ways hit, the lowest one is used.
+When several ways hit, the lowest one is used. If it fails the permission
+check, every way that hit is cleared. Several ways hit when a global page was
+written for more than one tag ID, for example, and the walk's entry would
+otherwise sit beside a higher copy with the lookup's own tag.
 
 An S2 clear (a failed permission check, a hidden tag hit, a corrupt entry, a
 probe or a sweep) applies to the entry that was read in S0. A fill can write
@@ -492,6 +495,11 @@ and in the top-level testbench.
        store that fails the permission check: no second walk for a miss
        that can join, both misses answered with the table's translation
        within the park and answer bounds
+   * - ``l2slice_global_store``
+     - Two host processes load one clean global page at once and hold it in
+       two ways, then a store from the owner of the higher way hits both,
+       fails the dirty rule on the lower one and walks: one copy with the
+       store's tag afterwards, and the next store hits it
    * - ``l2sys_random``, ``l2sys_light``, ``l2sys_layout_random``
      - The crossbar and every slice together with a behavioural walker,
        exactly one correct fill per miss, L2-hit fill latency

@@ -580,6 +580,10 @@ module pst_l2slice (
   // Clear covered, failing and corrupt entries. A lookup also clears a tag
   // hit that a filter hid from it, because the walk that follows would
   // otherwise write the page into a second way before the sweep gets there.
+  // For the same reason a failed permission check clears every matching
+  // way, not only the one picked. Copies of a global page written for other
+  // tag IDs all match, and the walk's entry would duplicate a higher one of
+  // the lookup's own tag.
   // Skip a way that a fill wrote while the read was in S1, since the entry
   // that was checked is gone and the clear would remove the new one. A fill
   // in the S2 cycle itself is handled by the write order below.
@@ -594,7 +598,7 @@ module pst_l2slice (
       l2_clear_s2[w] = !l2_fwrite_s2[w] &&
           (l2_err_s2[w] || (l2_probe_s2 && l2_probe_cov_s2[w]) ||
            (l2_sweep_s2 && l2_filter_cov_s2[w]) ||
-           (l2_perm_fail_s2 && l2_hit_way_s2 == w[WAY_W-1:0]) ||
+           (l2_perm_fail_s2 && l2_match_s2[w]) ||
            (l2_lookup_s2 && l2_hidden_s2[w]));
     end
   end

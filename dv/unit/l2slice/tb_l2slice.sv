@@ -1959,6 +1959,83 @@ module tb_l2slice;
   endtask
 
 
+  // Pick a clean, writable global 4 KiB host page that neither host process
+  // has looked up yet
+  function automatic bit [35:0] global_page();
+    for (int i = 0; i < 100000; i++) begin
+      bit [35:0] v = {$urandom, $urandom} & 36'hfffffffff;
+      map_t m = map_of(0, v);
+      if (!m.present || m.size != SIZE_4K || m.gsize != SIZE_4K || !m.is_global) continue;
+      if (!m.perm[PERM_W_BIT] || m.dirty) continue;
+      if (copies_of(0, v) != 0 || copies_of(1, v) != 0) continue;
+      return v;
+    end
+    return '0;
+  endfunction
+
+  // Two host processes load one global page at once, so each walk writes
+  // its own copy. A store from the process whose copy sits in the higher
+  // way hits both copies, picks the lower one and fails the dirty rule. Its
+  // walk must not leave the page in two ways with the store's tag.
+  task automatic test_global_store();
+    int rounds = 0;
+    p_error = 0;
+    for (int r = 0; r < 4; r++) begin
+      bit [35:0] v = global_page();
+      int walks;
+      int way0;
+      int way1;
+      int owner;
+      int other;
+      if (v == 0) begin
+        fail("no clean global page found");
+        return;
+      end
+
+      // Hold both walks so that neither load can hit the other's fill
+      walk_release = cycle + 1000;
+      walks = n_walks;
+      push_req(1, 0, 0, v, ACC_LOAD, 0);
+      push_req(3, 0, 1, v, ACC_LOAD, 0);
+      while (n_walks - walks < 2 && walk_release > cycle) @(posedge clk);
+      walk_release = 0;
+      drain(3000);
+      way0 = way_of(0, v);
+      way1 = way_of(1, v);
+      $display(
+          "[%0d] global_store round %0d: page %h in way %0d for tag ID %0d, way %0d for tag ID %0d",
+          cycle, r, v, way0, ctx_tagid[0], way1, ctx_tagid[1]);
+      if (n_walks - walks != 2 || way0 < 0 || way1 < 0) begin
+        fail("the two loads did not write two copies");
+        continue;
+      end
+
+      // Store from the owner of the higher copy
+      owner = (way0 > way1) ? 0 : 1;
+      other = 1 - owner;
+      walks = n_walks;
+      push_req(5, 0, owner, v, ACC_STORE, 0);
+      drain(3000);
+      repeat (4) @(posedge clk);
+      $display(
+          "[%0d] global_store round %0d: store of tag ID %0d walked %0d times, copies %0d and %0d",
+          cycle, r, ctx_tagid[owner], n_walks - walks, copies_of(owner, v), copies_of(other, v));
+      if (!dir_done[5][0] || dir_status[5][0] != STATUS_OK)
+        fail("store not answered with a translation");
+      if (n_walks - walks != 1) fail("store to a clean page did not walk once");
+      if (copies_of(owner, v) != 1)
+        fail($sformatf(
+             "page %h held in %0d ways for tag ID %0d", v, copies_of(owner, v), ctx_tagid[owner]));
+
+      // The store's entry hits again
+      push_req(5, 0, owner, v, ACC_STORE, 0);
+      drain(3000);
+      if (dir_serial[5][0] != 0) fail("store missed its own dirty entry");
+      rounds++;
+    end
+    $display("PERF l2slice_global_store_rounds %0d", rounds);
+  endtask
+
   // Steady miss traffic with every MSHR busy. The waits must stay within
   // the specification's bound, computed from the longest walk seen.
   task automatic test_starve();
@@ -2061,7 +2138,8 @@ module tb_l2slice;
     if (test_name == "parity") csr_scrub_interval = 16'd32;
     if (test_name == "merge" || test_name == "align" || test_name == "scrub" ||
         test_name == "replace" || test_name == "count" || test_name == "window" ||
-        test_name == "window_inv" || test_name == "fill_clear") begin
+        test_name == "window_inv" || test_name == "fill_clear" ||
+        test_name == "global_store") begin
       traffic_on = 0;
       inv_on = 0;
     end
@@ -2079,6 +2157,7 @@ module tb_l2slice;
       "window":  test_window();
       "window_inv": test_window_inv();
       "fill_clear": test_fill_clear();
+      "global_store": test_global_store();
       "starve":  test_starve();
       "reset": begin
         for (int r = 0; r < 3; r++) begin
