@@ -878,6 +878,15 @@ routing along the edges of the small units.
      - 693.4
      - 1.8
      - passes: every net routed, no DRC or antenna violation
+   * - ``walk``
+     - ``NUM_SLICES=2``, ``NUM_WALKERS=2``
+     - 40,900
+     - 5,326.6
+     - 254.2
+     - 28.4
+     - 747.3
+     - 0.8
+     - passes: every net routed, no DRC or antenna violation
 
 ``sdn`` took 21 minutes, ``axi`` 29 minutes and ``csr`` 42 minutes on a
 shared machine. ``xbar``, on the RTL with the crossbar's reset gate, took 66
@@ -911,6 +920,13 @@ other builds ran, and 63 minutes in detailed routing at 13.3 GB peak. Its
 worst setup path at WC runs from the fill input ``fill_mqid`` to the
 response register ``l1_rsp_va_q`` through the input budget, and its worst
 hold path at BC, with 1.8 ps, ends at an entry's valid flop ``l1_vld_q``.
+``walk`` took 107 minutes in its fourth attempt, the first with no other
+unit routing beside it for most of the time, 36 minutes of it in detailed
+routing at 12.2 GB peak. It is of the RTL with the two-cycle walk-cache
+lookup, before the walker's answer pipelines (``PWC_LAT`` deep) grew by one
+stage, and before the per-walk clears moved into one task (proved
+equivalent). Three earlier attempts were stopped in detailed routing, once
+for lack of memory and twice for time.
 
 The other units have no finished layout:
 
@@ -920,16 +936,12 @@ The other units have no finished layout:
 
    * - Unit
      - State
-   * - ``walk``
-     - 40,900 cells after global routing on this tree, with 235.3 ps of setup
-       and 5.0 ps of hold slack there and no violation. Detailed routing was
-       stopped for time in its second iteration, at about 12 GB, with 8,109
-       violations left after the first. Two earlier attempts on older RTL
-       (40,318 cells) were stopped in detailed routing, once for lack of
-       memory while two other units routed and once for time.
-   * - ``l1tlb``, ``l2slice``
-     - not run. ``l1tlb`` is now the DTLB with both data ports at eight
-       entries.
+   * - ``l1tlb``
+     - the DTLB with both data ports at eight entries: 60,178 cells after
+       global routing. Its detailed routing was started and was not finished
+       when these figures were taken.
+   * - ``l2slice``
+     - not run
 
 Netlist checks
 --------------
@@ -1066,7 +1078,7 @@ Known issues
 * The full-size synthesis did not finish (see Full-size build), so the
   full-size cell counts, timing and paths between units are not measured.
   It has not been run with the area script.
-* ``walk``, ``l1tlb`` and ``l2slice`` have no finished layout (see Layout
+* ``l1tlb`` and ``l2slice`` have no finished layout (see Layout
   results), and the hold slack at BC of the finished units is 0.3 to 2.8 ps.
 * In ``make synth`` the S1WC replacement path of ``pst_pwc`` (touch bits,
   victim choice, fill enable) clears the 222 ps margin by 8.0 ps only.

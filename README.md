@@ -147,12 +147,16 @@ BC the fast corner, all routed with no DRC or antenna violation):
 | `xbar` | `NUM_CORES=2`, `NUM_SLICES=2` | 13,498 | 1,684.3 | 217.9 | 24.0 | 624.6 | 0.8 |
 | `pwc` | 8 entries in each of `S1WC`, `S2WC`, `NTLB` | 27,561 | 3,791.1 | 87.4 | 30.0 | 825.8 | 1.8 |
 | `itlb` | `ENTRIES=8`, `NUM_PORTS=1`, `IS_ITLB=1` | 37,163 | 5,172.7 | 222.5 | 28.5 | 693.4 | 1.8 |
+| `walk` | `NUM_SLICES=2`, `NUM_WALKERS=2` | 40,900 | 5,326.6 | 254.2 | 28.4 | 747.3 | 0.8 |
 
 Each row is measured by `syn/pnr.sh <unit>`, which `make pnr` runs for
 every unit. The `sdn`, `axi` and `csr` layouts are of an earlier tree with
 the same RTL for those units. The `pwc` layout is of the RTL before the
-walk-cache filled bit. The `xbar` and `itlb` layouts are of this tree's RTL
-for those units.
+walk-cache filled bit and the three-cycle walk-cache lookup. The `walk`
+layout is of the walker with the two-cycle lookup, whose answer pipelines
+are one stage shorter. The `xbar` and `itlb` layouts are of this tree's RTL
+for those units. `l1tlb` (the DTLB with both ports) and `l2slice` have no
+finished layout.
 `doc/synthesis.rst` gives the worst paths and the run times.
 
 ## Known issues
