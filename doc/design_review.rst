@@ -584,3 +584,17 @@ shown, and each was fixed after the RTL had landed in its first form.
      - ``make elab``, the two reset cases of the ``pwc`` tests (a reset pulse
        while a corrupt copy waits for its check fails with the flag's reset
        removed)
+   * - 46
+     - Two host processes (tag IDs 1 and 2, one VMID) each walk a global page,
+       so set 1 holds it in way 2 for tag ID 1 and in way 3 for tag ID 2, as
+       the slice guide allows. A store of tag ID 2 hits both, the lower way
+       fails the dirty rule and only that way is cleared. The store's walk
+       then writes the page into way 2 with tag ID 2, beside way 3. Found by
+       the top-level seed sweep (``top2_random``, seed 2007, 5,000 cycles).
+     - low
+     - A hit that fails its permission check clears every way that matched,
+       not only the one picked. A higher copy that would have passed is
+       walked again.
+     - ``l2slice_global_store`` (fails before the fix),
+       ``top2_random_dupway_long`` (the build before the fix fails
+       ``pst_l2_dupway_sva`` at time 34,075)

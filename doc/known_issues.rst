@@ -74,11 +74,25 @@ Known issues
 Each line is a failing test, a missed target, an unbuilt feature or a known
 weakness, with its reason.
 
-Failing tests: none. ``dv/known_failures.txt`` is empty.
+Failing tests, listed in ``dv/known_failures.txt`` so that they do not fail
+CI:
+
+- ``top2_random_dupway`` (the two-core random test, seed 2007, 5,000 cycles)
+  fails the random test's own check of at least three lookups per error page
+  type, because 5,000 cycles give two. It was added because it held one
+  page in two 4 KiB ways of an L2 set. That fault is fixed, and
+  ``top2_random_dupway_long`` (the same seed for 20,000 cycles) and
+  ``l2slice_global_store`` cover it.
 
 Timing, synthesis and layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+- The slice guide's Limitations section says that two MSHR keys that differ
+  only in the stage-2 root can both be written. Both entries would have the
+  same L2 tag, so ``pst_l2_dupway_sva`` would fire on that state. No run has
+  reached it.
+- No mutation row covers the clear of every matching way after a failed
+  permission check.
 - No walk-cache test requires the miss when a fill rewrites the selected
   entry at the end of its select cycle. Only the wide phase fills a
   structure past capacity, and it accepts any miss.
