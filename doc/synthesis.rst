@@ -253,19 +253,19 @@ been repeated.
      - 504.6
      - met, no endpoint under 222 ps
    * - ``syn/synth.sh l2slice``
-     - this tree
+     - earlier RTL (before the fill-window join)
      - 67,648
      - 8,109
      - 269.4
      - met, no endpoint under 222 ps, 24 macros
    * - ``syn/synth.sh xbar`` (two cores, two slices)
-     - this tree
+     - earlier RTL (before the reset gate)
      - n/a
      - n/a
      - 386.4
      - met
    * - ``syn/synth.sh walk``
-     - this tree
+     - earlier RTL (two-cycle walk-cache lookup)
      - 132,834
      - 21,784
      - 303.1
@@ -325,11 +325,21 @@ been repeated.
      - -27.2
      - not met, total negative slack -472.8 ps
    * - ``syn/synth.sh pwc``
-     - this tree
+     - earlier RTL (registered touches, before the filled bit)
      - 169,363
      - 28,085
      - 226.7
      - met, no endpoint under 222 ps
+
+The slice row was taken before the fill-window join and the later slice
+changes, the last of which clears every matching way of a hit that fails
+its permission check. The crossbar row was taken before its request readies
+were held low in reset. The walker row was taken before the unreachable
+control logic was removed, before the per-walk clears moved into one task
+and before the three-cycle walk-cache lookup. The last walk-cache row was
+taken before the filled bit and the three-cycle lookup. The ``axi`` and
+``adupd`` rows were taken before the port delays were timed from a flop's
+clock pin, which changed the constraints but not their RTL.
 
 The DTLB's worst path runs from the slot states through the replay count and
 the stage-2 allocation into the ``mreq`` register, and the ITLB's from
@@ -416,10 +426,10 @@ Two-core build
 ``NUM_CORES=2``, ``NUM_SLICES=2``, ``NUM_WALKERS=8``) as one design, maps it
 to ASAP7 with the area script and times it unplaced at the slow corner. The
 figures below were measured on the RTL with the three-cycle walk-cache
-lookup (``PWC_LAT`` of 3). Two later changes, which clear a walk context's
-state in one task in ``pst_walk_ctl`` and check an L2 hit's permissions
-with the shared permission function in ``pst_l2_check``, were not
-synthesized. Elaboration builds one module per kind of unit, so the
+lookup (``PWC_LAT`` of 3). Three later changes were not synthesized: the
+per-walk clears of ``pst_walk_ctl`` in one task, the shared permission
+function in the L2 hit check of ``pst_l2_check``, and the clear of every
+matching way when an L2 hit fails its permission check in ``pst_l2slice``. Elaboration builds one module per kind of unit, so the
 two DTLBs, the two ITLBs and the two slices share their modules.
 ``pst_sdn`` falls under the keep size and is flattened into ``pst_top``, so
 its logic counts as ``(top level)``.
@@ -524,8 +534,8 @@ margin by 8.0 ps. The three-cycle lookup did not change this logic.
 The lookup stages that failed setup by 100.1 ps when the lookup took two
 cycles now have room. The slacks below are the worst endpoint of each
 register over the three stores. They were read from the netlist of this
-``make synth`` run with OpenSTA's ``report_checks``, started by hand with the
-libraries, SDC and reset exception of ``syn/sta.sh``.
+``make synth`` run with OpenSTA's ``report_checks``, run outside the script
+with the libraries, SDC and reset exception of ``syn/sta.sh``.
 
 .. list-table::
    :header-rows: 1
@@ -629,9 +639,9 @@ runs.
 Layout decision
 ~~~~~~~~~~~~~~~
 
-The layout build is laid out unit by unit at reduced sizes. Its units at
-their layout-build sizes are already 67,000 to 127,000 cells each (table
-above), and the whole build holds two DTLBs, two ITLBs, two slices and the
+The layout build is laid out unit by unit at reduced sizes. Its larger
+units at their layout-build sizes map to 62,762 (ITLB) to 169,363 cells
+(walk caches) in the Results table, some of them on earlier RTL, and the whole build holds two DTLBs, two ITLBs, two slices and the
 walker besides the smaller units, so it is several hundred thousand cells.
 On ASAP7 about 60,000 cells take 18 GB to route and about 30,000 cells route
 in an hour, and a machine of two cores takes two to three times as long. By
@@ -657,9 +667,9 @@ the smaller ones keep their layout-build parameters (see Layout results).
      - 34,775
      - 42,773 cells with 16 entries
    * - ``l1tlb``
-     - ``ENTRIES=8``, ``NUM_PORTS=1``, ``IS_ITLB=0``
-     - not measured
-     - 56,751 cells with 8 entries and two ports
+     - ``ENTRIES=8``, ``NUM_PORTS=2``, ``IS_ITLB=0``
+     - 56,751
+     - above the 40,000-cell guide
    * - ``pwc``
      - ``S1WC_ENTRIES=8``, ``S2WC_ENTRIES=8``, ``NTLB_ENTRIES=8``
      - 23,722
@@ -669,13 +679,15 @@ the smaller ones keep their layout-build parameters (see Layout results).
      - 54,957
      - 7,754 flops, 24 macros
 
+The figures are those that chose the sizes, taken on the RTL of that time.
 The walker and slice figures come from ``syn/synth.sh <unit> reduced``. The
 ITLB, DTLB and walk-cache figures come from the flow's synthesis step alone,
 run as shown under Small units with ``VERILOG_TOP_PARAMS`` set to the
 parameters given and without the module sharing of ``syn/synth.sh``. The L1 cells sit mostly in the miss queue and the slots,
 which the entry count does not change (13,000 cells of slots and 10,000 of
-miss queue in the ITLB at 8 entries), and a second port doubles the slots,
-so the DTLB is laid out with one port. The slice stays above the
+miss queue in the ITLB at 8 entries), and a second port doubles the slots.
+The DTLB is nevertheless laid out with both data ports, so it stays above
+the 40,000-cell guide. The slice stays above the
 40,000-cell guide even when reduced, because most of its cells are at its
 own level (32,351) and in its eight way checks, which the MSHR count does not
 change. With four 4 KiB ways, two replay slots and two filters it maps to
@@ -1009,10 +1021,10 @@ or one output bit inverted) for ``PST_NETLIST``.
      - the smoke test passes, with the same summary as ``top2_smoke`` on the
        RTL (10 responses, 50 AXI reads, 16 AXI writes, worst lookup 1,014
        cycles). The Verilator step took about 8.4 minutes at 4.0 GB and wrote
-       188 C++ files. The clang compile ran by hand with the command that
-       ``syn/netlist.sh`` now runs, because the run of the script was
-       stopped in its earlier gcc form, so this is not one clean run of the
-       target. A copy with one PA bit of a lookup port inverted has no
+       188 C++ files. The clang compile was run outside the script with the
+       command that ``syn/netlist.sh`` now runs, because the run of the
+       script was stopped in its earlier gcc form, so this is not one clean
+       run of the target. A copy with one PA bit of a lookup port inverted has no
        result, because its full compile did not fit in the time
    * - ``tb_reset.v`` in Icarus on the RTL
      - the RTL before the reset check
@@ -1087,7 +1099,8 @@ Known issues
   insertion delay is assumed equal to the unit's own.
 * The reduced slice (54,957 cells) is above the 40,000-cell guide, so its
   layout may take several hours and most of the machine's memory.
-* A DTLB at full size is 109,614 cells, 67,069 of them in
+* A DTLB at full size is 112,578 cells (see Results). In the first unit
+  synthesis, on earlier RTL, it was 109,614 cells, 67,069 of them in
   ``pst_l1_array``. With eight DTLBs and eight ITLBs the full-size design is
   estimated at well over one million cells, although each kind of unit is
   now mapped once.
@@ -1099,8 +1112,10 @@ Known issues
   bit and the three-cycle lookup, and met the margin by 4.7 ps (226.7 ps).
 * The module sharing of ``syn/synth.sh`` relies on an option that the slang
   frontend marks experimental.
-* The netlist checks ran on the RTL before the last three RTL changes, and
-  the pass of ``make netlist-test`` comes from a compile by hand with the
-  script's command, not from one run of the target (see Netlist checks).
+* The netlist checks ran on earlier RTL, before the crossbar reset gate,
+  the walk-cache filled bit and every later RTL change, and
+  the pass of ``make netlist-test`` comes from a compile run outside the
+  script with the script's command, not from one run of the target (see
+  Netlist checks).
 * The full-size crossbar has not been timed, so the notice path between the
   slice and the crossbar is checked on the two-core, two-slice netlist.
