@@ -6,8 +6,9 @@ Concrete cases were worked through it step by step, its budgets were
 recomputed, and only faults that could be shown with a failing case were
 reported. A second review of the revised architecture then looked at
 contexts, walk-cache coverage, the epoch protocol and walk restarts. Every
-finding below was fixed in the architecture as ``doc/architecture.rst`` and
-``doc/interface.rst`` now describe it, except where the row gives a reason.
+finding below was fixed in the architecture as the architecture guide and
+the interface specification now describe it, except where the row gives a
+reason.
 
 The last column names the test or run that covers each finding. A row that
 says "test not yet landed" or "not yet run" has no result yet.
@@ -108,7 +109,14 @@ First review
        2, and the slice announces a return from S2 so the L1 can drop ready
        in time. ``make synth`` must confirm that S2 fits one cycle.
      - ``top_perf_l2`` (port idle and hits every cycle),
-       ``l1tlb_dtlb_directed``. ``syn/synth.sh l2slice``: S2 meets timing by 73.5 ps
+       ``l1tlb_dtlb_directed``. ``syn/synth.sh l2slice``: the slice meets
+       timing with 269.4 ps at the slow corner, on RTL before the
+       fill-window join (see the synthesis guide, Results), and with 489.6
+       ps in ``make synth`` of the two-core build, on the RTL with the
+       three-cycle walk-cache lookup (synthesis guide, Two-core build). The
+       return
+       notice path of 73.5 ps, under the 222 ps margin, was on the RTL
+       before the S1 checks and is fixed (synthesis guide, Timing findings)
    * - 10
      - Serial invalidations take about 12 cycles each, so when eight cores
        issue at once the eighth completes near cycle 96.
@@ -123,8 +131,8 @@ First review
        reach.
      - medium
      - The S2WC has 64 entries. The walk contexts stay at eight, as
-       required, and the benchmark's footprint is defined in
-       ``doc/interface.rst``.
+       required, and the benchmark's footprint is defined in the interface
+       specification.
      - ``top_perf_walk``, ``walk_perf``
    * - 12
      - A 48-bit root takes two APB writes, and a lookup between them pairs
@@ -146,9 +154,13 @@ First review
      - low
      - None in the architecture. Whether the layout runs whole or unit by
        unit from one config and SDC is decided from the first synthesis.
-     - ``syn/synth.sh`` per unit: the DTLB alone is 109,614 cells, the
-       slice 67,175 and the walker 126,788, so the layout runs unit by unit
-       at reduced sizes (``doc/synthesis.rst``). No layout has completed.
+     - ``syn/synth.sh`` per unit: in the first synthesis the DTLB alone was
+       109,614 cells, the slice 67,175 and the walker 126,788, so the layout
+       runs unit by unit at reduced sizes (see the synthesis guide, Layout
+       decision). The current unit figures are in the synthesis guide,
+       Results. Nine units have a finished layout that passes at both
+       corners, the ``pwc`` and ``walk`` layouts on earlier RTL, and ``l1tlb`` and ``l2slice`` have none (synthesis guide,
+       Layout results).
 
 Second review
 -------------
@@ -421,11 +433,17 @@ design.
      - Removed: the S2LK and S1WC-fill arbiters, the engine register's valid
        bit, the stale terms of the fill phase and the phase checks on the
        walk-cache answers.
-     - The 32 walker unit tests and ``top2_*``; walker unit-test coverage of
-       ``rtl/pst_walk_ctl.v`` of 248 of 248 lines, 107 of 107 branches and
-       339 of 350 expression points. These invariants were also proved by
-       k-induction at two walkers on the old and the new control, in a run
-       that is not part of the repository.
+     - The walker unit tests (32 when the logic was removed, 34 now) and
+       ``top2_*``. Walker unit-test coverage of ``rtl/pst_walk_ctl.v`` right
+       after the removal, before the per-walk clears moved into one task and
+       before the three-cycle walk-cache lookup, was 248 of 248 lines, 107
+       of 107 branches and 339 of 350 expression points. These
+       invariants were also proved by k-induction at two walkers on the old
+       and the new control, in a run whose harness and log are not in the
+       repository, so that proof cannot be repeated from it. On the current
+       control, ``formal/walk`` asserts that at most one context is in
+       ``S2LK`` and that a ``STEPPING`` context is the one the step engine
+       holds (the walker guide, Exactly-once proof).
    * - 35
      - A second miss for a page reaches slice S3 after its MSHR's walk
        result and up to two cycles after the fill is written (it read the set
