@@ -531,9 +531,11 @@ Runs
 
 Run one task with ``sby -f pst_walk.sby bound_one`` (or any other task of
 either file) in ``formal/walk``. ``make formal`` runs the tasks of each file
-in parallel. The times below are from tasks started one at a time with
-``sby`` on a machine shared with other jobs, where processor time is the
-figure that SymbiYosys reports:
+in parallel. The harness takes ``PWC_LAT`` from ``pst_defs.vh``, where it is
+now 3. The times below are from tasks started one at a time with ``sby`` on
+a machine shared with other jobs, on earlier RTL with the two-cycle
+walk-cache lookup (``PWC_LAT`` of 2), which the three-cycle lookup replaced.
+Processor time is the figure that SymbiYosys reports:
 
 .. list-table::
    :header-rows: 1
@@ -572,16 +574,19 @@ figure that SymbiYosys reports:
      - 8 s
      - 9 s
 
-All seven tasks were also run once on a copy of the tree with ``PWC_LAT``
-set to 3 in ``pst_defs.vh``. Each passed, ``reach_one`` reached every cover,
-and the processor times were 8 to 15 seconds for the proofs and 63 seconds
-for ``reach_one``.
+With ``PWC_LAT`` at 3, as in this tree, all seven tasks passed in one run,
+``reach_one`` reached every cover, and the processor times were 8 to 15
+seconds for the proofs and 63 seconds for ``reach_one``. The times of each
+task in that run were not recorded. That run was made on a copy of the
+RTL of that time with ``PWC_LAT`` set to 3, before a later change of form to
+the harness, which moved its request cut loop into a block.
 
 The proofs were also run against planted bugs, each applied to a copy of the
 walker RTL and never to the product. These are deliberate test bugs. The
 first three are rows 68 to 70 of the mutation table, run with
-``scripts/mutants.py run --rows 68-70``, and the other three were applied by
-hand to a copy:
+``scripts/mutants.py run --rows 68-70``. The other three are not in the
+table and were applied to a copy without the script. The steps and times
+below were taken with the two-cycle lookup:
 
 .. list-table::
    :header-rows: 1
@@ -618,8 +623,9 @@ pdr gives the trace, in 21 to 83 seconds of processor time. The first
 assertion to break is often an invariant, because the bug shows in the
 walker's state before the allowance runs out. A walk held in ``DONE``
 passes the phase limit of ``a_walk_late`` at timer 47, 17 cycles before its
-answer bound of 64, and a result that never reaches the result register
-breaks ``a_walk_held`` in the cycle after its context lets the request go.
+answer bound of 64. The limit is ``WALK_TIMEOUT + 25 + 3 * PWC_LAT``, so it
+is timer 50 with ``PWC_LAT`` at 3. A result that never reaches the result
+register breaks ``a_walk_held`` in the cycle after its context lets the request go.
 
 The checker ``pst_walk_once_sva`` states the same properties as concurrent
 assertions. It is bound to ``pst_walk`` in the walker testbench and in the
