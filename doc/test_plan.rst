@@ -583,8 +583,13 @@ case in ``rtl/pst_walk_ctl.v``, which no phase value reaches.
 Results
 -------
 
-The ``.ci/run`` of this tree measured the figures below over its 161
-passing tests (no test failed), on eight cores.
+The figures below come from a ``.ci/run`` of an earlier tree on eight cores,
+over its 161 tests, all of which passed. That run came before the
+unreachable walker control logic was removed, before the fill-window join
+and before the three-cycle walk-cache lookup, and the table has not been
+measured again file by file. This tree holds 171 tests, one of them a listed
+known failure. The totals and lowest files of the later two-core CI run are
+given in Known issues and check results, section Check results.
 
 .. list-table::
    :header-rows: 1
@@ -706,9 +711,11 @@ passing tests (no test failed), on eight cores.
 Every file is above the 90% aim. The lowest expression figure is that of
 ``rtl/pst_walk_ctl.v`` (94.7%). Of its 17 unhit points, 2 need a walk of over
 1,048,575 cycles, 8 need a read and an update answer for one context in one
-cycle, 1 is reached only at eight walkers by a case the two-walker build
-cannot make, and 6 lie in logic that no input reaches (see the Known issues page,
-Design).
+cycle, and 1 is reached only at eight walkers by a case the two-walker build
+cannot make. The other 6 lay in control logic that no input reaches, which
+was removed after this run (the design review, row 34). Known issues and
+check results, section Verification, lists 11 unhit points of the three
+kinds above.
 
 All 65 cover points were hit, ``c_old_fill_gate`` among them (27 times).
 
@@ -805,9 +812,10 @@ wall-clock time-out is no kill. Each named test must first pass on an
 unmutated copy, or its rows count for nothing.
 
 Rows 1 to 30 were drawn once with ``shuf`` (seed 20261220), half in control
-logic. Rows 31 to 73 were placed by hand with ``scripts/mutants.py place`` on
-lines where a slip is likely (a compare, a handshake term, an age or epoch
-test, a counter bound or a reset value), so that every RTL file with control
+logic. Rows 31 to 77 (row 37 has since been taken out) were placed with
+``scripts/mutants.py place``, each on a chosen line where a slip is likely
+(a compare, a handshake term, an age or epoch test, a counter bound or a
+reset value), so that every RTL file with control
 logic has at least two rows and ``pst_l2_mshr.v``, ``pst_walk_ctl.v``,
 ``pst_l1_missq.v``, ``pst_l1_slots.v`` and ``pst_sdn.v`` at least four.
 ``pst_top.v`` holds only wiring and has none. A section line in the table
@@ -821,9 +829,11 @@ SymbiYosys proof, written ``formal:<folder>/<file>.sby`` with an optional
 ``:<task>``. A proof that fails kills the row and a proof that passes lets it
 survive. An error, an undecided proof or a time-out is neither, and the run
 reports it as ``proof-error``, ``proof-unknown`` or ``timeout``. The witness
-converter of the installed SymbiYosys can stop with an error after ``abc
-bmc3`` has found a counterexample. The script then counts the engine's own
-verdict and says so in its output.
+converter of the installed SymbiYosys can stop with an error after an engine
+has found a counterexample, as it does after ``abc pdr`` fails row 76 in the
+``bound`` task of ``formal/mshr/pst_mshr.sby``. When the log shows that the
+engine failed the property, the script counts that verdict and says so in
+its output.
 
 A row that survives gets a stronger test, a new test case, an equivalence
 proof under ``dv/eqy/`` (``row<id>.eqy`` for eqy, ``row<id>.sby`` for a
@@ -837,8 +847,9 @@ SymbiYosys miter), or a waiver with its reason in
    * - Command
      - Rows
    * - ``make mutants``
-     - Rows 1 to 30 and the proof rows 68 to 76, in CI (``MUTANTS_CI_ROWS``
-       in the ``Makefile``)
+     - Rows 1 to 30 and rows 68 to 76, in CI (``MUTANTS_CI_ROWS`` in the
+       ``Makefile``). Rows 68 to 70 and 74 to 76 run proofs, and rows 71 to
+       73 run the simulation test ``l2slice_starve``
    * - ``make mutants-all``
      - The whole table, outside CI
 
@@ -1082,10 +1093,11 @@ The whole table therefore costs at most 51.3 processor-minutes, less where the
 two halves share a baseline (``make mutants-all`` was not timed as one run).
 The placed rows cost 1 to 86 processor-seconds each, apart from the two
 walker rows of 101 and 141 seconds and row 57 (162 seconds with its proof).
-CI runs rows 1 to 30 and the proof rows 68 to 76, which cost a few
-processor-seconds to a minute and a half each. In the two-core CI run of this tree ``make mutants``
-took 37.2 processor-minutes, and rows 31 to 67 took 19.5 on their own (see
-the Known issues page).
+CI runs rows 1 to 30 and rows 68 to 76. In the run of rows 31 to 77 above,
+each of rows 68 to 76 took at most 141 processor-seconds. The processor time
+of ``make mutants`` in the two-core CI run of an earlier tree is given in
+Known issues and check results, section Check results. An earlier run of
+rows 31 to 67 alone, before row 77 was placed, took 19.5 processor-minutes.
 
 Answer time, stalled memory and error counts
 --------------------------------------------
@@ -1107,9 +1119,11 @@ each of those invalidations and corrupt entries also adds ``9 * T_L2`` to
 and keeps the report.
 
 The bound is loose. With the full build and ``WALK_TIMEOUT`` at 1,000,
-``top_bound_stress`` prints ``T_L2`` as 170,724 cycles and the bound of a data
-lookup as 12,292,333 cycles, so the monitor catches a lookup that is lost or
-starved, not one that is slow.
+``top_bound_stress`` printed ``T_L2`` as 170,724 cycles and the bound of a
+data lookup as 12,292,333 cycles on earlier RTL. A later run, still before
+the three-cycle walk-cache lookup, printed a data-lookup bound of
+12,299,893 cycles, and its ``T_L2`` was not recorded. The monitor
+therefore catches a lookup that is lost or starved, not one that is slow.
 
 .. list-table::
    :header-rows: 1
