@@ -538,6 +538,19 @@ and in the top-level testbench.
      - 2 and 4 cycles, with every second miss in between joined
      - ``l2slice_window``
 
+The park wait and answer time of ``l2slice_starve`` were measured with the
+fill-window join in its first form and have not been measured since. These
+slice and MSHR changes came later:
+
+* joins refused after a broadcast,
+* the fill marks that keep an S2 clear off a newly written way,
+* parking a miss whose window a broadcast has closed,
+* the shared permission check in the MSHRs and in the hit check,
+* the clear of every matching way after a failed permission check.
+
+On the RTL before the fill-window join the worst park wait
+was 216 cycles.
+
 MSHR proofs
 ~~~~~~~~~~~
 
