@@ -8,8 +8,8 @@ master. A shootdown unit broadcasts each invalidation to all of these and
 completes the command once none of them can return a covered translation. One
 clock and one active-low asynchronous reset serve the whole block, the APB4
 slave included, so there is no clock crossing. What you see at the ports is
-specified in ``doc/interface.rst``, and the contracts between units are in
-``doc/internals.rst``.
+specified in the interface specification, and the contracts between units
+are in the unit-interface guide.
 
 Block diagram
 -------------
@@ -69,50 +69,50 @@ Units
    * - ``pst_top``
      - 1
      - Ports, unit wiring and the per-core generate loops
-     - ``doc/internals.rst``
+     - Unit interfaces
    * - ``pst_l1tlb``
      - 2 per core
      - ITLB (one port) and DTLB (two ports), two-stage lookup, merging miss
        queue, fills
-     - ``doc/l1tlb.rst``
+     - L1 TLB
    * - ``pst_xbar``
      - 1
      - Miss requests to slices by address hash, credits, fill return
-     - ``doc/l2.rst``
+     - Crossbar and L2 slices
    * - ``pst_l2slice``
      - ``NUM_SLICES``
      - L2 array, three-size probe, MSHRs, walk requests, invalidation
        filters and sweeps, scrub
-     - ``doc/l2.rst``
+     - Crossbar and L2 slices
    * - ``pst_walk``
      - 1
      - ``NUM_WALKERS`` walk contexts and their shared step engine
-     - ``doc/walk.rst``
+     - Walker
    * - ``pst_pwc``
      - 1
      - Stage-1 walk cache (S1WC), stage-2 walk cache (S2WC), nested TLB
        (NTLB)
-     - ``doc/walkcache.rst``
+     - Walk caches
    * - ``pst_adupd``
      - 1
      - A, D and AF updates by exclusive pairs
-     - ``doc/memport.rst``
+     - Update engine and memory port
    * - ``pst_axi``
      - 1
      - AXI4 master, ID allocation, exclusive pairs, poison
-     - ``doc/memport.rst``
+     - Update engine and memory port
    * - ``pst_sdn``
      - 1
      - Invalidation ports, batches, epoch, acknowledgments, completions
-     - ``doc/shootdown.rst``
+     - Shootdown unit
    * - ``pst_csr``
      - 1
      - APB4 slave, per-core contexts, global control, RAS registers
-     - ``doc/registers.rst``
+     - Register block
    * - ``pst_ras``
      - 1
      - Error collection, error log, counters, interrupt
-     - ``doc/ras.rst``
+     - Error reporting
 
 ``pst_sram_1p`` (one read-or-write port, no write mask, read data one cycle
 after the address) wraps each L2 way, and ``syn/`` maps it onto ASAP7
@@ -329,7 +329,8 @@ makes the exclusive write of the data with the bits set. It answers the
 walker with done, changed, retries exhausted, no exclusive support, poison or
 aborted. A walk told changed or aborted restarts from the root. Exclusive
 pairs cover one word each, so a list of several words cannot be atomic, and
-the rule is therefore per attempt, as ``doc/interface.rst`` states.
+the rule is therefore per attempt, as the interface specification states
+(section Accessed, dirty and access-flag updates).
 
 ``pst_axi`` takes IDs from a free list of 16 and drops its ready when none is
 free. It issues single-beat 8-byte reads, picks the lane by address bit 3,
@@ -466,7 +467,7 @@ Verification and build
        multiply driven nets
    * - ``make model``
      - rumur models of the shootdown protocol and of the slice pipeline,
-       described in ``doc/models.rst``
+       described in the models guide
    * - ``make formal``
      - SymbiYosys proofs at small sizes
    * - ``make synth``
@@ -474,5 +475,4 @@ Verification and build
    * - ``make pnr``
      - ASAP7 OpenROAD flow, unit by unit at reduced sizes from one config and SDC
 
-The design review findings and their fixes are listed in
-``doc/design_review.rst``.
+The design review findings and their fixes are listed in the design review.

@@ -7,36 +7,36 @@ Penstemon-TLB documentation
 
    * - Document
      - Contents
-   * - ``interface.rst``
+   * - `Penstemon-TLB interface specification <interface.rst>`_
      - Specification of the ports, registers, formats, invalidation and
        performance targets
-   * - ``architecture.rst``
+   * - `Penstemon-TLB architecture <architecture.rst>`_
      - Microarchitecture, block diagram and budgets
-   * - ``design_review.rst``
+   * - `Design review <design_review.rst>`_
      - Review findings, fixes and the tests that cover them
-   * - ``internals.rst``
+   * - `Unit interfaces <internals.rst>`_
      - Contracts between the units inside ``pst_top``
-   * - ``l1tlb.rst``
+   * - `L1 TLB <l1tlb.rst>`_
      - L1 TLB
-   * - ``l2.rst``
+   * - `Crossbar and L2 slices <l2.rst>`_
      - Crossbar and L2 slices
-   * - ``walk.rst``
+   * - `Walker <walk.rst>`_
      - Walker
-   * - ``walkcache.rst``
+   * - `Walk caches <walkcache.rst>`_
      - Walk caches
-   * - ``memport.rst``
+   * - `Update engine and memory port <memport.rst>`_
      - Update engine and AXI memory port
-   * - ``shootdown.rst``
+   * - `Shootdown unit <shootdown.rst>`_
      - Shootdown unit
-   * - ``registers.rst``
+   * - `Register block <registers.rst>`_
      - Register block
-   * - ``ras.rst``
+   * - `Error reporting <ras.rst>`_
      - Error reporting
-   * - ``models.rst``
+   * - `Protocol models <models.rst>`_
      - Protocol models
-   * - ``test_plan.rst``
+   * - `Test plan <test_plan.rst>`_
      - Test plan, cover points and coverage results
-   * - ``synthesis.rst``
+   * - `Synthesis and layout <synthesis.rst>`_
      - Synthesis, timing and layout
-   * - ``known_issues.rst``
+   * - `Known issues and check results <known_issues.rst>`_
      - Check results, CI time and known issues

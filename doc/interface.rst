@@ -14,7 +14,7 @@ registers of ``pst_top``. The encodings quoted here are the localparams of
 ``rtl/include/pst_defs.vh``, the register offsets are those of
 ``rtl/include/pst_csr_map.vh``, and the invalidation coverage is the set of
 functions in ``rtl/include/pst_inv_match.vh``. The microarchitecture is
-described in ``doc/architecture.rst``.
+described in the architecture guide.
 
 Parameters
 ----------
@@ -1620,10 +1620,10 @@ scrubs one set every ``SCRUB_INTERVAL`` cycles while ``SCRUB_EN`` is set.
      - The VA of the lookup
    * - 1
      - L2 parity error corrected
-     - Diagnostic, as given in ``doc/l2.rst``
+     - Diagnostic, as given in the L2 guide, Parity and scrub
    * - 2
      - Walk-cache parity error corrected
-     - Diagnostic, as given in ``doc/walkcache.rst``
+     - Diagnostic, as given in the walk-cache guide, Parity
    * - 3
      - Poisoned read (SLVERR or DECERR)
      - The address of the failing access

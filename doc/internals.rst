@@ -207,8 +207,8 @@ error per event.
 Slice pipeline rules
 --------------------
 
-The slice keeps these rules, which the slice pipeline model in
-``doc/models.rst`` checks:
+The slice keeps these rules, which the slice pipeline model checks (see the
+models guide, Slice pipeline model):
 
 * The valid flops are read again in S2, so a clear that lands while a lookup
   is in S1 turns the lookup into a miss.

@@ -6,7 +6,7 @@ It owns the 16 AXI IDs, issues every read and exclusive write, and routes the
 responses back by ID. ``pst_adupd`` sets the A, D and AF bits that a walk
 needs, with one exclusive read and write pair per walk context. Pairs of
 different contexts run at the same time and share the memory port with the
-walker's own reads. The boundary contracts are in ``doc/internals.rst``.
+walker's own reads. The boundary contracts are in the unit-interface guide.
 
 Update engine
 -------------

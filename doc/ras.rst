@@ -5,7 +5,7 @@ Error reporting
 keeps the first one in a log, and drives the error interrupt. The registers
 that show this state (``IRQ_STATUS``, ``IRQ_ENABLE``, ``ERRLOG_*`` and
 ``COUNTn``) are decoded in ``pst_csr``, and the classes and the meaning of
-each logged address are given in ``doc/interface.rst``.
+each logged address are given in the interface specification, section RAS.
 
 Sources
 -------
@@ -104,10 +104,11 @@ Reset clears the counters, the status, the log and ``err_irq``.
 Verification
 ------------
 
-The testbench in ``dv/unit/ras`` first drives directed bursts whose counter
-values are worked out by hand: several sources with counts of up to 255 in
-one cycle, a clear pulse in the fourth cycle of a six-cycle burst, and a
-clear pulse in the cycle after a burst. It then drives random events with
+The testbench in ``dv/unit/ras`` first drives directed bursts and compares
+the counters with expected values written into the test. The bursts are
+several sources with counts of up to 255 in one cycle, a clear pulse in the
+fourth cycle of a six-cycle burst, and a clear pulse in the cycle after a
+burst. It then drives random events with
 random counts on every input at a sparse and at a dense rate, with random
 clear pulses for the status, the log and the counters and random enable
 changes. A reference checks every output
