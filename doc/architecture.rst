@@ -464,15 +464,30 @@ Verification and build
        and two slices, including the performance measurements
    * - ``make elab``
      - Yosys reads the design and checks for latches, loops, undriven and
-       multiply driven nets
+       multiply driven nets, and in the layout build for registers without
+       asynchronous reset that ``rtl/reset_waivers.txt`` does not list with
+       a reason
    * - ``make model``
      - rumur models of the shootdown protocol and of the slice pipeline,
        described in the models guide
    * - ``make formal``
      - SymbiYosys proofs at small sizes
+   * - ``make coverage``
+     - Line, branch and expression coverage of the RTL per file, and the
+       cover points of the test plan
+   * - ``make mutants``
+     - The CI rows of the mutation table ``dv/mutants.tsv`` (deliberate test
+       bugs, each applied to a copy) and their equivalence proofs
+   * - ``make mutants-all``
+     - Every row of the mutation table, outside CI
    * - ``make synth``
      - Synthesis and slow-corner timing of the two-core, two-slice build
    * - ``make pnr``
      - ASAP7 OpenROAD flow, unit by unit at reduced sizes from one config and SDC
+   * - ``make netlist-test``
+     - The two-core smoke test on the synthesized netlist of the layout
+       build, in Verilator, outside CI
+   * - ``make netlist-reset``
+     - Reset of the layout build's netlist from X in Icarus, outside CI
 
 The design review findings and their fixes are listed in the design review.
