@@ -469,7 +469,8 @@ design.
        setup on the S1WC lookup stage of ``pst_pwc``, which selects an entry,
        reads it through a 64-way multiplexer, checks its parity and clears it
        in one cycle: by 41.2 ps in a first run and by 100.1 ps (398
-       endpoints, TNS -21,130.3 ps) on the current RTL.
+       endpoints, TNS -21,130.3 ps) on the RTL of the time, whose lookup
+       took two cycles.
      - high
      - The lookup takes three cycles (``PWC_LAT`` 3). The select and the
        read of the record are in the second, and the parity check, the

@@ -702,9 +702,9 @@ again since:
 Synthesis of the walker alone at the layout build's size (``syn/synth.sh
 walk``, two slices and eight contexts) gives the figures below at the slow
 corner. They were measured when the walk-cache lookup took two cycles. The
-third cycle adds eight flops to the walker's lookup pipelines (see the
-section Two-core build of the synthesis guide for the walker's figures on
-the current RTL).
+third cycle adds eight flops to the walker's lookup pipelines. The
+walker's figures with the three-cycle lookup, before the per-walk clears
+moved into one task, are in the synthesis guide, Two-core build.
 
 .. list-table::
    :header-rows: 1
