@@ -337,9 +337,7 @@ its permission check. The crossbar row was taken before its request readies
 were held low in reset. The walker row was taken before the unreachable
 control logic was removed, before the per-walk clears moved into one task
 and before the three-cycle walk-cache lookup. The last walk-cache row was
-taken before the filled bit and the three-cycle lookup. The ``axi`` and
-``adupd`` rows were taken before the port delays were timed from a flop's
-clock pin, which changed the constraints but not their RTL.
+taken before the filled bit and the three-cycle lookup.
 
 The DTLB's worst path runs from the slot states through the replay count and
 the stage-2 allocation into the ``mreq`` register, and the ITLB's from
