@@ -40,7 +40,7 @@ netlist-test:
 netlist-reset:
 	syn/netlist.sh reset
 
-# CI runs the drawn rows and the proof rows within their processor-time budget; mutants-all runs
+# CI runs the drawn rows and rows 68 to 76 (proofs and the park-starvation test) within their processor-time budget; mutants-all runs
 # the whole table
 MUTANTS_CI_ROWS := 1-30,68-76
 

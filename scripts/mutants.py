@@ -658,7 +658,7 @@ def run_proof(root, test, row, number, build, limit):
             return "passed"
 
         # The witness converter of this SymbiYosys can crash on a counterexample of
-        # abc bmc3, which turns the task's status into ERROR after the engine has
+        # abc pdr, which turns the task's status into ERROR after the engine has
         # failed the property. Count the engine's own verdict, and say so.
         if (status == "ERROR" and re.search(r"engine_\d+ \([^)]*\) returned FAIL", text)
                 and re.search(r"was asserted in frame \d+", text)):
