@@ -87,15 +87,6 @@ CI:
 Timing, synthesis and layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The slice guide's Limitations section says that two MSHR keys that differ
-  only in the stage-2 root can both be written. Both entries would have the
-  same L2 tag, so ``pst_l2_dupway_sva`` would fire on that state. No run has
-  reached it.
-- No mutation row covers the clear of every matching way after a failed
-  permission check.
-- No walk-cache test requires the miss when a fill rewrites the selected
-  entry at the end of its select cycle. Only the wide phase fills a
-  structure past capacity, and it accepts any miss.
 - In ``make synth`` the S1WC replacement path of ``pst_pwc`` (touch bits,
   victim choice over 64 entries, fill enable) clears the 222 ps margin by
   8.0 ps only. The mapping of a stage moves by tens of picoseconds between
@@ -115,28 +106,30 @@ Timing, synthesis and layout
 - Module sharing in ``syn/synth.sh`` relies on a slang option that the
   frontend marks experimental.
 - The full-size figures of ``pst_csr`` and ``pst_ras`` come from a flow command
-  given in ``doc/synthesis.rst``, not from a make target. The full-size
+  given in the synthesis guide (Small units), not from a make target. The full-size
   crossbar has not been timed, so the slice-to-crossbar notice budget is
   checked on the two-core, two-slice netlists.
-- The walker's worst path (303.1 ps) runs from port to port through the
+- The walker's worst path in ``syn/synth.sh walk`` (303.1 ps, on RTL before
+  the three-cycle walk-cache lookup) runs from port to port through the
   timeout arbiter, so its margin rests on the 600 ps port budgets on both
   sides.
 - The ITLB's slack moved between synthesis runs of nearly the same RTL
   (428.8 ps and 504.6 ps). The cause was not investigated.
 - Unit timing is on unplaced netlists, without wire delay or buffering.
-- ``walk`` has no finished layout. At ``NUM_WALKERS=2`` on this tree it
-  reached detailed routing with 40,900 cells and 235.3 ps of setup and 5.0 ps
-  of hold slack after global routing, at about 12 GB, and was stopped for
-  time in the second routing iteration (8,109 violations left after the
-  first). Two earlier attempts on older RTL were stopped in detailed routing,
-  once for lack of memory and once for time.
-- ``l1tlb`` (the DTLB at 8 entries with both data ports, about 57,000 cells)
-  and ``l2slice`` have not been laid out, because each needs the machine to
-  itself for its route. The reduced slice (54,957 cells) stays above the
+- The ``walk`` layout (40,900 cells, routed clean) is of the RTL with the
+  two-cycle walk-cache lookup. The walker's answer pipelines grew by one
+  stage with the three-cycle lookup, and that RTL has not been laid out.
+  Three earlier attempts were stopped in detailed routing, once for lack of
+  memory and twice for time.
+- ``l1tlb`` (the DTLB at 8 entries with both data ports) has no finished
+  layout. Its first attempt reached detailed routing with 60,178 cells after
+  global routing and was stopped when the machine shut down.
+- ``l2slice`` has not been laid out, because it needs the machine to itself
+  for its route. The reduced slice (54,957 cells) stays above the
   40,000-cell guide, because its own level and its eight way checks do not
   shrink with the MSHR count, and only six 4 KiB ways have been tested.
-- ``xbar`` and ``pwc`` have not been laid out again on the RTL with the
-  crossbar's reset gate and the walk-cache filled bit.
+- The ``pwc`` layout is of the RTL before the walk-cache filled bit and the
+  three-cycle lookup.
 - The ``itlb`` layout (37,163 cells) meets setup at the slow corner by
   222.5 ps and hold at the fast corner by 1.8 ps. Its route waited about an
   hour for memory while other builds ran, and the flow took 154 minutes.
@@ -146,16 +139,16 @@ Timing, synthesis and layout
 - ``syn/pnr.sh`` waits for free memory before a unit's detailed route, sized
   by an estimate of 1.5 GB and 0.3 GB per thousand cells; two units that
   start routing at once can still exceed it.
-- The walk-cache filled bit and the crossbar's reset gate were added after
-  their layouts and were not synthesized. The filled bit adds one gate after
-  the parity check, whose paths had at least 287.3 ps of slack unplaced.
+- The walk-cache filled bit was added after the ``pwc`` layout. It is timed
+  only unplaced, in ``make synth`` of the two-core build.
 - The port delays of the unit layouts are taken from one flop's clock pin,
   so the neighbour's clock insertion delay is assumed equal to the unit's own
   and skew between flops is left to the 50 ps uncertainty.
-- The netlist checks ran on the netlist of the RTL before the last three
-  RTL changes. The pass of ``make netlist-test`` is not one clean run of the
-  target: its Verilator step came from the script's earlier gcc form and the
-  clang compile was run by hand with the command the script now runs.
+- The netlist checks ran on the netlist of the RTL before the crossbar's
+  reset gate, the walk-cache filled bit and every later RTL change. The pass
+  of ``make netlist-test`` is not one clean run of the target: its Verilator
+  step came from the script's earlier gcc form and the clang compile was run
+  outside the script, with the command the script now runs.
 - ``make netlist-test`` has not been shown to fail: a netlist copy with one
   PA bit inverted did not finish its full recompile in the time given.
 - ``make netlist-test`` runs only the 10-lookup two-core smoke test, without
@@ -223,7 +216,9 @@ Design
   check (a store to a clean page, say) walks without writing, so a later
   store pays one more walk.
 - Two MSHR keys that differ only in the stage-2 root share an L2 tag and can
-  both be written, into two ways. No test builds such keys.
+  both be written, into two ways. No test builds such keys, and
+  ``pst_l2_dupway_sva`` would fire on that state, so the L2 guide's
+  Limitations and the checker disagree until one is changed.
 - A global page filled from two contexts with different tag IDs or stage-1
   roots sits in two ways with different tags, and the lower way wins. The
   duplicate-way checker compares whole tags and does not flag it.
@@ -250,9 +245,6 @@ Verification
 - Coverage builds instrument ``rtl/`` only (``dv/coverage.vlt``), so lines of
   the checkers and testbenches are not measured. The checkers' cover points
   are kept.
-- The answer-time monitor counts every invalidation and every L1 flip since
-  reset (ITLB flips included) for the ``9 * T_L2`` term too, so it
-  over-counts.
 - ``top2_spec_timeout_restart`` depends on this walker's speed (about 180
   cycles of margin each way), and ``top2_spec_ras_sdn`` bounds the error
   counters only from above in its invalidation rounds, because the
@@ -306,13 +298,14 @@ Verification
   errors to memory events from a window before acceptance that the
   specification does not state.
 - The answer-time monitor counts every invalidation and every L1 flip since
-  reset, not only those that act on the lookup. At a walk limit of 1,000
+  reset (ITLB flips included) for the ``9 * T_L2`` term, not only those that
+  act on the lookup, so it over-counts. At a walk limit of 1,000
   cycles every walk of ``top_bound_stress`` ends in ``TIMEOUT``, so successful
   walks under that stress are covered by ``top_bound_stress_b`` only.
 - The Murphi models are small. The window configurations have one set of
   two ways, one filter and two MSHRs, with one park slot when stores are
   modelled and two with loads only. They leave out waiters, forwards, page
-  sizes and the round-robin fill pick. ``doc/models.rst`` lists what the
+  sizes and the round-robin fill pick. The models guide lists what the
   models leave out.
 - Progress of the two-set slice configurations is checked only with lookups
   of one context, because the full-size progress check runs in one thread
@@ -323,10 +316,18 @@ Verification
 - ``axi_port_stall`` reaches a read taken in its cancel cycle only on some
   seeds (4 of seeds 4 to 9), and the memory-port unit testbench's coverage of
   retry exhaustion and write errors also depends on the seed.
+- No mutation row covers the clear of every matching way after a failed
+  permission check. The operators of ``scripts/mutants.py`` cannot turn it
+  back into the clear of the picked way alone, and ``l2slice_global_store``
+  is its test.
+- No walk-cache test requires the miss when a fill rewrites the selected
+  entry at the end of its select cycle. Only the wide phase fills a
+  structure past capacity, and it accepts any miss.
 - Mutation row 48 (the round-robin pointer held at zero) is waived. No test
-  checks an arbiter's pick order, and ``l2slice_starve`` only moves from a
-  worst park of 216 to 227 cycles.
-- CI runs mutation rows 1 to 30 and the proof rows 68 to 76. The other
+  checks an arbiter's pick order, and on RTL before the fill-window join
+  ``l2slice_starve`` only moved from a worst park of 216 to 227 cycles.
+- CI runs mutation rows 1 to 30 and rows 68 to 76 (the walker and MSHR
+  proof rows and three ``l2slice_starve`` rows). The other
   placed rows run in ``make mutants-all``, outside CI.
 - For mutation row 76, SymbiYosys's trace converter crashes after
   ``abc pdr`` finds a counterexample, and ``scripts/mutants.py`` counts the
