@@ -209,7 +209,8 @@ A feature whose row names no cover point is checked by its tests alone.
    * - Walk caches and their invalidation, including stage-2 by-IPA of a
        guest table page
      - ``pwc_s1``, ``pwc_s2``, ``pwc_long_s3``, ``walk_s2ipa_s1wc``,
-       ``top_s2_ipa_table``, ``top_s2_ipa_block``, ``top_global_repoint``
+       ``top_s2_ipa_table``, ``top_s2_ipa_block``, ``top_global_repoint``,
+       ``top2_wc_inv_sweep``
      - ``c_inv_s2_ipa``, ``c_inv_guest_global``
    * - Every invalidation type removes what it covers
      - ``top_inv_types``, ``top2_inv_types``, ``sdn_directed``,
@@ -460,6 +461,53 @@ the bound of the Answer time section of the specification. The leaf is
 counted, not every read, because the walk caches can hold the upper levels.
 One read per offset means that a miss arriving after the first walk result
 joins that result or hits the fill instead of walking again.
+
+Walk-cache invalidation sweep
+-----------------------------
+
+``top2_wc_inv_sweep`` races a table edit and its invalidation against a walk
+that hits in the walk caches. Each trial builds a fresh nested context on
+both cores, with A bits and access flags set, and looks up a neighbour page
+so that the walk of page X finds its guest table pointers, the stage-2
+translation of its level-3 table and the stage-2 table pointer of its final
+IPA in the walk caches. The memory answers every read in 4 cycles without
+back-pressure. A first trial times a lone warm walk, which must make
+exactly two reads (the guest leaf and the stage-2 leaf).
+
+Core 0 then looks up X, and ``d`` cycles after its acceptance the test edits
+the tables and core 1 raises the matching command in the same cycle. ``d``
+runs from 0 to 40 cycles, or to the answer time of the lone walk if that is
+longer, so that it covers the walk-cache lookups before the first read as
+well as the reads and the fill. For each ``d`` there are twelve trials.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Command
+     - Edit, at each table level 0 to 3
+   * - ``INV_GUEST_VA`` of X
+     - X's guest descriptor at that level is pointed at a new subtree that
+       maps X to a new IPA
+   * - ``INV_S2_IPA`` of a guest table page
+     - The guest table page of that level is moved by stage 2 to a copy in
+       which X's entry points at the new subtree
+   * - ``INV_S2_VMID``
+     - The stage-2 descriptor of that level is pointed at a copy of the
+       stage-2 tree that maps either X's final IPA or X's level-3 table page
+       elsewhere
+
+From the edit until eight cycles after the command completes, core 0's
+fetch port and a data port of core 1 keep looking up X, so that lookups are
+accepted on both sides of ``inv_done``. Every response is checked by the
+reference model, and after the completion every port of both cores must get
+the new translation. The swept lookup itself may get the old or the new
+one. The test also fails when the command is not raised at its offset, when
+an ``INV_GUEST_VA`` takes more than 48 cycles, or when a lookup is answered
+outside the bound of the Answer time section of the specification. It
+prints one line per trial and, per command type, how many swept lookups got
+the old translation and how many commands were raised before the walk's
+first read.
 
 Cover points
 ------------

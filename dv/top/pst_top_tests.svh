@@ -2272,6 +2272,7 @@ static task automatic run_test(string name);
     "axi_stall": test_axi_stall();
     "ras_count": test_ras_count();
     "slow_read": test_slow_read();
+    "wc_inv_sweep": test_wc_inv_sweep();
     default: begin
       fail({"unknown test ", name});
     end

@@ -908,6 +908,7 @@ module tb_top;
     `include "pst_top_tests.svh"
     `include "pst_top_tests_bound.svh"
     `include "pst_top_tests_spec.svh"
+    `include "pst_top_tests_wc.svh"
   endclass
 
 
