@@ -509,6 +509,24 @@ prints one line per trial and, per command type, how many swept lookups got
 the old translation and how many commands were raised before the walk's
 first read.
 
+Seed sweeps
+-----------
+
+``scripts/seed_sweep.sh`` runs chosen top-level tests on more seeds, outside
+CI. You give it the number of seeds, the first seed and optionally the test
+names, and it runs each test with ``+seed`` and the Verilator seed replaced,
+and with ``+cycles`` replaced by ``PST_SWEEP_CYCLES`` when that is set. It
+builds through ``scripts/run_tests.sh`` in ``PST_TEST_DIR`` when a testbench
+is not yet built there, runs ``PST_JOBS`` simulations at once and lists every
+failing run with its command line. For example,
+``PST_TEST_DIR=/tmp/sweep PST_SWEEP_CYCLES=40000 scripts/seed_sweep.sh 10 1001``
+runs the randomized and race tests of its default list on seeds 1001 to 1010.
+
+To look at a failing run, you can add ``+trace_from=N`` and ``+trace_to=M`` to
+its command line. The top-level scoreboard then prints every accepted lookup
+with its context, every response and every invalidation accepted or
+completed in scoreboard cycles ``N`` to ``M``, with the simulation time.
+
 Cover points
 ------------
 

@@ -202,6 +202,8 @@ module tb_top;
   longint cycle = 0;
   longint max_cycles;
   longint stuck_limit;
+  longint trace_from = -1;
+  longint trace_to = -1;
 
   // Lookup driver and scoreboard state
   lk_item_t lk_q[NUM_PORTS][$];
@@ -249,6 +251,11 @@ module tb_top;
   function void fail(string msg);
     errors++;
     if (errors <= 30) $display("[%0t] cycle %0d FAIL: %s", $time, cycle, msg);
+  endfunction
+
+  // Print the traffic of the cycles chosen by +trace_from and +trace_to
+  function automatic bit tracing();
+    return trace_from >= 0 && cycle >= trace_from && (trace_to < 0 || cycle <= trace_to);
   endfunction
 
   function automatic int core_of(int port);
@@ -521,6 +528,9 @@ module tb_top;
           if (got.status == STATUS_ERROR) error_count_by_cause[got.cause]++;
           seq_done[lk.seq] = 1;
           seq_rsp[lk.seq] = got;
+          if (tracing())
+            $display("trace %0t cycle %0d: port %0d id %0d va %h answered %s", $time, cycle, p, id,
+                     lk.va, rsp_str(got));
           seq_latency[lk.seq] = int'(cycle - lk.accept_cycle);
           if (seq_latency[lk.seq] > max_latency) begin
             max_latency = seq_latency[lk.seq];
@@ -569,6 +579,11 @@ module tb_top;
         pending[p][id] = lk;
         seq_accept[lk.seq] = cycle;
         outstanding++;
+        if (tracing())
+          $display("trace %0t cycle %0d: port %0d id %0d va %h %s user=%0d accepted, %s", $time,
+                   cycle, p, id, lk.va,
+                   lk.acc == ACC_FETCH ? "fetch" : (lk.acc == ACC_STORE ? "store" : "load"),
+                   lk.user, ctx_str(lk.ctx));
       end
     end
 
@@ -585,6 +600,8 @@ module tb_top;
           inv_outstanding--;
           inv_seq_done[inv_cur_seq[c]] = 1;
           inv_latency[inv_cur_seq[c]]  = latency;
+          if (tracing())
+            $display("trace %0t cycle %0d: core %0d invalidation done", $time, cycle, c);
           if (latency > inv_max_latency) inv_max_latency = latency;
         end
       end
@@ -601,6 +618,10 @@ module tb_top;
         inv_cur[c].vmid = inv_req_vmid[c*VMID_W+:VMID_W];
         inv_cur[c].accept_ps = $time;
         inv_cur_seq[c] = inv_drive_seq[c];
+        if (tracing())
+          $display("trace %0t cycle %0d: core %0d invalidation type %0d page %h tag %0d vmid %0d accepted",
+                   $time, cycle, c, inv_cur[c].kind, inv_cur[c].page, inv_cur[c].tagid,
+                   inv_cur[c].vmid);
       end
     end
 
@@ -935,6 +956,8 @@ module tb_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
     if (!$value$plusargs("stuck_limit=%d", stuck_limit)) stuck_limit = 100000;
+    void'($value$plusargs("trace_from=%d", trace_from));
+    void'($value$plusargs("trace_to=%d", trace_to));
     #2 rst_n = 0;
     void'($urandom(seed));
     mem = new();
