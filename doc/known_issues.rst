@@ -35,7 +35,7 @@ again and pass. ``.ci/run`` was not run again.
      - no latch, loop, undriven or multiply driven net; 192 registers without asynchronous reset, each waived with its reason in ``rtl/reset_waivers.txt``, none holding control state
      - ``make elab``
    * - proofs
-     - ``formal/sdn`` (shootdown, abc pdr), ``formal/nostale`` (no stale fill, abc pdr), ``formal/xbar`` (delivery, credits, fairness, return order and records, unbounded), ``formal/walk`` and ``formal/walk`` two-slice (no result without a request and at most one result, unbounded; answer bound to depth 60) and ``formal/mshr`` (ownership, single answers and own page unbounded; phase limits to depth 20) pass
+     - ``formal/sdn`` (shootdown, abc pdr), ``formal/nostale`` (no stale fill, abc pdr), ``formal/xbar`` (delivery, credits, fairness, return order and records, unbounded), ``formal/walk`` and ``formal/walk`` two-slice (no result without a request, at most one result and the answer bound, all unbounded by k-induction at a walk limit of 16) and ``formal/mshr`` (ownership, single answers, own page and MSHR answer bound unbounded) pass
      - ``make formal``
    * - line, branch and expression coverage of the RTL
      - 99.7 % lines, 99.2 % branches, 98.6 % expressions (every file above 90 %; the least lines 98.8 % and branches 96.0 % in ``pst_l2slice.v``, the least expressions 94.9 % in ``pst_ras.v``), 65 of 65 cover points hit
@@ -50,7 +50,7 @@ again and pass. ``.ci/run`` was not run again.
      - 47.5 minutes (2,851 s) and 94.8 processor-minutes on ``taskset -c 0,1`` with ``nproc`` 2: test 2,847 s (43.5), formal 1,965 s (11.5), mutants 1,691 s (37.3), elab 793 s (1.8), lint 395 s (0.6), coverage 3 s (0.1); other processes were kept off those two cores
      - ``.ci/run``
    * - slow-corner timing of the two-core build, unplaced
-     - 898,047 cells; fails setup by 100.1 ps (TNS -21,130.3 ps, 398 endpoints, all in ``pst_pwc``); no path between units under the 222 ps margin (worst 541.3 ps)
+     - 881,118 cells; setup met, worst slack 230.0 ps, no endpoint under the 222 ps margin; worst path between units 555.0 ps (on the RTL before the walker's clear task and the L2 hit check's shared permission function, both proved equivalent for every input a TLB sends)
      - ``make synth`` (outside CI), see ``doc/synthesis.rst``
    * - slow-corner timing, unplaced, every unit at layout size
      - every unit met the 222 ps margin on earlier RTL; the least was ``pst_pwc`` with 226.7 ps. Not rerun on this tree
@@ -65,7 +65,7 @@ again and pass. ``.ci/run`` was not run again.
      - passed on an earlier tree's netlist, with the C++ compile run by hand with the script's command; not rerun on this tree
      - ``make netlist-test`` (outside CI)
    * - protocol models
-     - 21 of 22 configurations give their expected result; ``slice_rtl`` runs past its 300 s limit (``doc/models.rst``)
+     - 34 of 34 configurations give their expected result, 14.4 processor-minutes on two threads; ``slice`` and ``slice_rtl`` check progress with lookups of one context (``doc/models.rst``)
      - ``make model`` (outside CI)
 
 Known issues
@@ -79,14 +79,13 @@ Failing tests: none. ``dv/known_failures.txt`` is empty.
 Timing, synthesis and layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The two-core, two-slice build fails setup in ``make synth`` by 100.1 ps
-  (TNS -21,130.3 ps, 398 endpoints, all in ``pst_pwc``). The S1WC lookup
-  stage selects an entry, reads it through a 64-way multiplexer, checks its
-  parity and clears it and counts the error in one cycle. The fix,
-  registering the selected entry and its valid, parity and filled bits at
-  the end of S1 and checking parity in S2, changes the walk-cache lookup
-  latency and was not made. The run maps the build with the flow's area
-  script, and an earlier run of the same stage gave -41.2 ps.
+- No walk-cache test requires the miss when a fill rewrites the selected
+  entry at the end of its select cycle. Only the wide phase fills a
+  structure past capacity, and it accepts any miss.
+- In ``make synth`` the S1WC replacement path of ``pst_pwc`` (touch bits,
+  victim choice over 64 entries, fill enable) clears the 222 ps margin by
+  8.0 ps only. The mapping of a stage moves by tens of picoseconds between
+  runs.
 - The full-size design (``syn/synth.sh full``) has not been synthesized. With
   one module per kind of unit and the speed script it was stopped after 95
   minutes while mapping ``pst_pwc``, and it has not been run with the area
@@ -155,9 +154,10 @@ Timing, synthesis and layout
 - The reset waivers are argued from the RTL and backed by runs from all-zero,
   all-one and random start values, not proven. The check reads the layout
   build only, and it trusts a flop with an asynchronous load as reset.
-- Yosys warns of multiple drivers on the module-level loop integers
-  ``lvl_idx`` and ``sel_idx`` of ``pst_pwc_store`` and ``ctx_dec`` of
-  ``pst_walk_ctl``. They drive only loop counters.
+- Yosys has warned of multiple drivers on module-level loop integers of
+  ``pst_pwc_store`` and on ``ctx_dec`` of ``pst_walk_ctl``. They drive only
+  loop counters. The warning was not found in the logs of the last
+  ``make elab`` and ``make synth`` runs.
 
 Design
 ~~~~~~
@@ -246,14 +246,14 @@ Verification
 - The crossbar and MSHR proofs vary only a few bits of each key, ID and
   record, and the crossbar return proof took 832 s on a loaded machine
   against the 1,200 s limit per proof file.
-- The MSHR phase limits (``formal/mshr`` task ``bound_bmc``) are checked to 20
-  cycles only, with a walker that answers within 2 cycles and handshakes
-  within 2. An unbounded ``abc pdr`` proof of them closed on the RTL before
-  the fill window (268 s) but not in 14 minutes after it, and an end-to-end
-  answer proof reached frame 72 in 20 minutes without closing. The MSHR
-  answer bound is composed from the phase limits and checked in simulation
-  by ``pst_l2_mshr_sva``, whose new limits were not shown to fire. A failing
-  MSHR ``own`` property still ends as ERROR without a trace.
+- The MSHR answer bound (``formal/mshr`` task ``bound``) is proved with two
+  MSHRs and two waiters, so ``K`` is capped at 2 instead of six kinds, with a
+  walker that takes a request within 2 cycles and answers within 2, forwards
+  and fills granted within 2 cycles and no broadcast. The park wait and the
+  slice answer bound are checked in simulation only.
+- A failing ``abc pdr`` task of ``formal/mshr`` (``own`` or ``bound``) ends
+  as ERROR without a trace or property name, because SymbiYosys's witness
+  conversion stops. Run the harness in ``bmc`` mode to see which limit fails.
 - The expression points of ``rtl/pst_walk_ctl.v`` that no test reaches need a
   walk of over 1,048,575 cycles (2 points), a read and an update answer for
   one context in one cycle (8 points), or eight walkers for a case that the
@@ -273,22 +273,14 @@ Verification
 - A mutation row whose line is deleted while an identical line remains is
   applied to that other line, and a row whose text is gone does not fail
   ``make mutants``.
-- The walker's answer bound (``formal/walk``, tasks ``bound_one`` and
-  ``bound_two``) is checked only to depth 60. That covers requests accepted
-  in the first six cycles after reset and no walk restarted by an
-  invalidation. Unbounded ``abc pdr`` runs at one slice, with and without
-  ``scorr; dc2`` and with ABC's anytime schedule on and off, were stopped
-  undecided at frames 48 to 56 after up to 16 minutes (walker guide,
-  Exactly-once proof). Neither k-induction nor an unbounded ``bound_two``
-  was tried.
-- The walker proofs fix the walk limit at 4 and cut the data inputs (walker
-  guide). A cover run at that limit reached a timeout result at cycle 12 and
-  no translation by cycle 25, where it was stopped, so the proofs mostly see
-  walks that end by timeout or fault, and translations are checked only in
-  simulation.
-- On a loaded machine the walker proof ``owned_two`` took 1,517 s of wall
-  time, over the 1,200 s that ``make formal`` gives each proof file, so the
-  target can fail for time alone on a busy machine.
+- The walker proofs fix the walk limit at 16 and two contexts and cut the
+  data inputs (walker guide, Exactly-once proof). The cover task reaches a
+  translation by cycle 17, but walks longer than 16 cycles before expiry,
+  such as cold nested walks, are checked only in simulation.
+- The walker proofs' invariants name internal signals of ``pst_walk``
+  (walker guide, Exactly-once proof). A change to the phase encoding or the
+  context registers must be carried into the harness, or the induction step
+  fails and the task falls back to pdr or its 600 s limit.
 - The no-stale-fill proof (``formal/nostale``) has abstract walker, slice,
   crossbar and L1 agents with restricted tag and page bits. Its checker
   ``pst_nostale_sva`` runs in every top-level test, but a planted stale fill is
@@ -303,15 +295,17 @@ Verification
   reset, not only those that act on the lookup. At a walk limit of 1,000
   cycles every walk of ``top_bound_stress`` ends in ``TIMEOUT``, so successful
   walks under that stress are covered by ``top_bound_stress_b`` only.
-- The Murphi models are small (one context, two pages, one or two filters
-  and MSHRs, no faults or updates; the park model has one MSHR, two park
-  slots and no invalidations). ``doc/models.rst`` lists what they leave out.
-- The ``slice_rtl`` configuration of ``make model`` runs past its 300 s limit
-  in the progress check on this machine (about 1.69 million states, its
-  state search ends without an error), so it counts as failed. The other 21
-  configurations give their expected result. ``make model`` stays outside CI,
-  because the whole set took 46 minutes on two threads of a loaded machine.
-- The Murphi models were not updated for the fill-window join.
+- The Murphi models are small. The window configurations have one set of
+  two ways, one filter and two MSHRs, with one park slot when stores are
+  modelled and two with loads only. They leave out waiters, forwards, page
+  sizes and the round-robin fill pick. ``doc/models.rst`` lists what the
+  models leave out.
+- Progress of the two-set slice configurations is checked only with lookups
+  of one context, because the full-size progress check runs in one thread
+  and ran past the 300 s limit on a loaded machine.
+- ``make model`` stays outside CI. The whole set takes 14.4
+  processor-minutes on two threads, which would add about a sixth to the
+  processor time of the two-core CI run.
 - ``axi_port_stall`` reaches a read taken in its cancel cycle only on some
   seeds (4 of seeds 4 to 9), and the memory-port unit testbench's coverage of
   retry exhaustion and write errors also depends on the seed.

@@ -415,10 +415,14 @@ Two-core build
 ``make synth`` synthesizes the layout build (``pst_top`` with
 ``NUM_CORES=2``, ``NUM_SLICES=2``, ``NUM_WALKERS=8``) as one design, maps it
 to ASAP7 with the area script and times it unplaced at the slow corner. The
-figures below are of this tree. Elaboration builds one module per kind of
-unit, so the two DTLBs, the two ITLBs and the two slices share their
-modules. ``pst_sdn`` falls under the keep size and is flattened into
-``pst_top``, so its logic counts as ``(top level)``.
+figures below were measured on the RTL with the three-cycle walk-cache
+lookup (``PWC_LAT`` of 3). Two later changes, which clear a walk context's
+state in one task in ``pst_walk_ctl`` and check an L2 hit's permissions
+with the shared permission function in ``pst_l2_check``, were not
+synthesized. Elaboration builds one module per kind of unit, so the
+two DTLBs, the two ITLBs and the two slices share their modules.
+``pst_sdn`` falls under the keep size and is flattened into ``pst_top``, so
+its logic counts as ``(top level)``.
 
 .. list-table::
    :header-rows: 1
@@ -433,32 +437,32 @@ modules. ``pst_sdn`` falls under the keep size and is flattened into
      - Worst slack (ps)
    * - ``pst_l1tlb`` (DTLB, ITLB)
      - 4
-     - 385,096
+     - 383,806
      - 45,474
      - 0
      - 0
-     - 331.5 (DTLB), 828.0 (ITLB)
+     - 354.1 (DTLB), 826.7 (ITLB)
    * - ``pst_pwc``
      - 1
-     - 194,991
-     - 28,277
+     - 179,336
+     - 28,955
      - 0
-     - 398
-     - -100.1
+     - 0
+     - 230.0
    * - ``pst_l2slice``
      - 2
-     - 149,784
+     - 150,174
      - 16,282
      - 48
      - 0
-     - 533.6
+     - 489.6
    * - ``pst_walk``
      - 1
-     - 130,958
-     - 21,767
+     - 130,584
+     - 21,775
      - 0
      - 0
-     - 599.4
+     - 650.0
    * - ``pst_xbar``
      - 1
      - 10,636
@@ -472,7 +476,7 @@ modules. ``pst_sdn`` falls under the keep size and is flattened into
      - 1,573
      - 0
      - 0
-     - 789.7
+     - 827.6
    * - ``pst_ras``
      - 1
      - 7,022
@@ -493,7 +497,7 @@ modules. ``pst_sdn`` falls under the keep size and is flattened into
      - 447
      - 0
      - 0
-     - 782.4
+     - 829.1
    * - ``(top level)``, with ``pst_sdn``
      - 1
      - 1,345
@@ -503,35 +507,58 @@ modules. ``pst_sdn`` falls under the keep size and is flattened into
      - 1,327.3
    * - Total
      -
-     - 898,047
-     - 117,092
+     - 881,118
+     - 117,778
      - 48
-     - 398
-     - -100.1
+     - 0
+     - 230.0
 
-The worst slack is -100.1 ps and the total negative slack is -21,130.3 ps
-over 121,163 timed endpoints. Every failing endpoint is in ``pst_pwc``, and
-16,624 of its endpoints are under the 222 ps margin. The worst path runs
-from ``u_pwc/u_s1wc/pwc_written_s1[48]`` through the stale mask, the level
-pick and the lowest-entry select (to about 1,300 ps), the 64-way read of the
-selected entry and the parity tree (to about 1,960 ps) into the error count
-``u_pwc/pwc_ras_num``. The same select reaches the clear of the entry's valid
-bit and the ``rsp_entry`` register. This is the S1WC lookup stage that the
-Walk cache area section describes. An earlier run on the RTL before the
-walker control cleanup and the fill window gave -41.2 ps on the same stage,
-so the mapping of this stage moves by tens of picoseconds between runs.
-``syn/synth.sh pwc`` gave 226.7 ps on the RTL before the filled bit with the
-speed script.
+Setup is met. The worst slack is 230.0 ps, the total negative slack is 0 and
+no endpoint of the 121,849 timed is under the 222 ps margin. The worst path
+is in the S1WC replacement logic of ``pst_pwc``: from
+``u_pwc/u_s1wc/pwc_touched[63]`` through the fold of the touches into the
+not-recently-used bits, the victim choice over 64 entries and the fill
+enable, to the data flops of entry 1 (arrival 1,918.6 ps). It meets the
+margin by 8.0 ps. The three-cycle lookup did not change this logic.
 
-The L2 slice, with the fill-window join and the fill mark before the S2
-clear, has 533.6 ps of slack. No path between units is under the 222 ps
-margin. The ten worst crossing endpoints all come from the shootdown
-broadcast descriptor in ``pst_sdn`` (flattened into the top level) and end
-in the data flops of one NTLB entry of ``pst_pwc``. ``worst_10_exact`` is
-``yes``, so every other crossing endpoint has at least 541.3 ps of slack,
-among them the L1 to crossbar, slice to crossbar notice, walker to walk
-cache and walker to AXI and update engine paths, except where a path from a
-block port hides one (see Port budgets).
+The lookup stages that failed setup by 100.1 ps when the lookup took two
+cycles now have room. The slacks below are the worst endpoint of each
+register over the three stores. They were read from the netlist of this
+``make synth`` run with OpenSTA's ``report_checks``, started by hand with the
+libraries, SDC and reset exception of ``syn/sta.sh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Register
+     - Written in
+     - Slack (ps)
+   * - ``pwc_copy_entry_s2``
+     - C1 (worst path from the stale mask through the level pick, select
+       and read)
+     - 628.4
+   * - ``pwc_sel_s2``
+     - C1
+     - 841.4
+   * - ``pwc_touched``
+     - C1 and fills
+     - 299.0
+   * - ``pwc_parity``
+     - Fills and clears
+     - 266.1
+   * - ``u_pwc/pwc_ras_num``
+     - C2
+     - 1,394.7
+
+No path between units is under the 222 ps margin. The ten worst crossing
+endpoints all come from the shootdown broadcast descriptor in ``pst_sdn``
+(flattened into the top level) and end in the data flops of one NTLB entry
+of ``pst_pwc``. ``worst_10_exact`` is ``yes``, so every other crossing
+endpoint has at least 556.2 ps of slack, among them the L1 to crossbar,
+slice to crossbar notice, walker to walk cache and walker to AXI and update
+engine paths, except where a path from a block port hides one (see Port
+budgets).
 
 .. list-table::
    :header-rows: 1
@@ -540,40 +567,39 @@ block port hides one (see Port budgets).
    * - Slack (ps)
      - Start (``(top level)``, ``pst_sdn``)
      - End (``u_pwc``)
-   * - 541.3
+   * - 555.0
      - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[31][92]``
-   * - 541.3
+     - ``u_pwc/u_ntlb/pwc_entry[0][98]``
+   * - 555.0
      - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[31][91]``
-   * - 541.3
+     - ``u_pwc/u_ntlb/pwc_entry[0][97]``
+   * - 555.0
      - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[31][89]``
-   * - 541.3
+     - ``u_pwc/u_ntlb/pwc_entry[0][96]``
+   * - 555.8
      - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[31][90]``
-   * - 541.3
+     - ``u_pwc/u_ntlb/pwc_entry[0][574]``
+   * - 555.8
      - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[31][88]``
-   * - 541.3
+     - ``u_pwc/u_ntlb/pwc_entry[0][573]``
+   * - 555.8
      - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[31][87]``
-   * - 541.3
+     - ``u_pwc/u_ntlb/pwc_entry[0][572]``
+   * - 555.8
      - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[31][86]``
-   * - 541.3
+     - ``u_pwc/u_ntlb/pwc_entry[0][571]``
+   * - 555.8
      - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[31][85]``
-   * - 541.3
+     - ``u_pwc/u_ntlb/pwc_entry[0][569]``
+   * - 555.8
      - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[31][84]``
-   * - 541.3
+     - ``u_pwc/u_ntlb/pwc_entry[0][570]``
+   * - 556.2
      - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[31][83]``
+     - ``u_pwc/u_ntlb/pwc_entry[0][568]``
 
-``make synth`` took 23 minutes 55 seconds at 2.94 GB peak on a machine
-shared with other builds, and exits with 2 because setup is not met. An
-earlier run took 40 minutes on a more heavily loaded machine.
+``make synth`` took 36 minutes 11 seconds at 2.93 GB peak on a machine
+shared with other builds, and exits with 0.
 
 Full-size build
 ~~~~~~~~~~~~~~~
@@ -698,7 +724,7 @@ the duplicate check.
      - 24,025.8
      - -27.2
      - ``u_ntlb/pwc_used``
-   * - This tree (registered touches)
+   * - Registered touches
      - 169,363
      - 28,085
      - 24,241.1
@@ -710,7 +736,9 @@ Yosys cell report of the mapped netlist, slack from ``syn/sta.sh`` at the
 slow corner. The before row is the RTL of the commit that precedes the
 shared compare. The after row is the shared compare with the replacement
 bits set from the selection, before the change described below, and it
-misses timing. The last row is the RTL of this tree.
+misses timing. The last row registers the touches, before the filled bit
+and the three-cycle lookup. ``syn/synth.sh pwc`` was not run on this tree,
+whose walk-cache paths are given by ``make synth`` (see Two-core build).
 
 Yosys alone gives the generic counts below, reading ``rtl/pst_pwc_store.v``
 and ``rtl/pst_pwc.v`` with ``read_slang`` and running
@@ -747,8 +775,8 @@ the key select of the NTLB, the entry compares, the duplicate check and the
 fill enable into the not-recently-used bits (-27.2 ps). The S1WC and S2WC
 have the same path from ``s1_lk_valid`` and ``sdn_bc_valid`` with 97.1 ps and
 134.6 ps, and the page register of the error event in ``pst_pwc`` is reached
-from the S1WC parity check with 219.9 ps. In this tree the touches of a cycle
-are registered and folded into the bits in the next cycle, which chooses the
+from the S1WC parity check with 219.9 ps. With the touches of a cycle
+registered and folded into the bits in the next cycle, which chooses the
 same victims, and the event page is selected after its flops. The unit then
 meets timing with 226.7 ps, 4.7 ps above the margin, and its worst path runs
 from the broadcast descriptor (``sdn_bc_desc``) into the NTLB records.
@@ -807,12 +835,12 @@ routing along the edges of the small units.
      - passes: every net routed, no DRC or antenna violation
    * - ``xbar``
      - ``NUM_CORES=2``, ``NUM_SLICES=2``
-     - 13,843
-     - 1,710.0
-     - 158.2
-     - 37.2
-     - 601.9
-     - 2.9
+     - 13,498
+     - 1,684.3
+     - 217.9
+     - 24.0
+     - 624.6
+     - 0.8
      - passes: every net routed, no DRC or antenna violation
    * - ``ras``
      - ``NUM_CORES=2``, ``NUM_SLICES=2``
@@ -851,11 +879,12 @@ routing along the edges of the small units.
      - 1.8
      - passes: every net routed, no DRC or antenna violation
 
-``sdn`` took 21 minutes, ``axi`` 29 minutes, ``csr`` 42 minutes and ``xbar``
-97 minutes (70 of them in detailed routing, 4.8 GB peak) on a shared
-machine. The worst setup path of ``xbar`` runs from the miss-request input
-``l1_mreq`` to the output ``l1_mreq_ready`` through both port budgets, and its
-worst hold path at BC is ``xbar_won_q[1]`` to ``xbar_slot_held_q[5]``.
+``sdn`` took 21 minutes, ``axi`` 29 minutes and ``csr`` 42 minutes on a
+shared machine. ``xbar``, on the RTL with the crossbar's reset gate, took 66
+minutes (56 of them in detailed routing, 4.7 GB peak) while two larger units
+were placed and routed beside it. On the RTL before the reset gate its worst
+setup path ran from the miss-request input ``l1_mreq`` to the output
+``l1_mreq_ready`` through both port budgets.
 ``ras`` took 25 minutes. Its worst setup path runs from the event input
 ``slice_event`` to ``ras_inc_s1``, and its worst hold path at BC, with
 0.4 ps, from the input ``csr_count_clear`` to a counter flop, so routing took
@@ -1037,12 +1066,10 @@ Known issues
 * The full-size synthesis did not finish (see Full-size build), so the
   full-size cell counts, timing and paths between units are not measured.
   It has not been run with the area script.
-* In the two-core build ``pst_pwc`` fails setup by 100.1 ps (total negative
-  slack -21,130.3 ps) in the S1WC lookup stage with the area script of
-  ``make synth`` (see Two-core build).
-* Only ``sdn``, ``axi`` and ``csr`` have a finished layout (see Layout
-  results), and their hold slack at BC is 1.4 to 2.8 ps.
-  ``make pnr`` does not wait for free memory before routing.
+* ``walk``, ``l1tlb`` and ``l2slice`` have no finished layout (see Layout
+  results), and the hold slack at BC of the finished units is 0.3 to 2.8 ps.
+* In ``make synth`` the S1WC replacement path of ``pst_pwc`` (touch bits,
+  victim choice, fill enable) clears the 222 ps margin by 8.0 ps only.
 * Port delays are taken from one flop's clock pin, so skew between that flop
   and the others is left to the 50 ps uncertainty, and the neighbour's
   insertion delay is assumed equal to the unit's own.
@@ -1056,16 +1083,8 @@ Known issues
   Hold is checked only in layout.
 * The mapping of ``pst_pwc`` takes about an hour with the flow's ABC
   script (``syn/synth.sh pwc``), most of it in the S1WC store.
-* ``pst_pwc`` meets the margin by 4.7 ps only (226.7 ps), on the path from
-  the broadcast descriptor into the NTLB records. The filled bit of each
-  entry was added after that run and was not synthesized. It adds one AND
-  gate after the parity check, whose paths had at least 287.3 ps of slack
-  in that netlist (``u_ntlb/valids``, by OpenSTA on the netlist of
-  ``syn/synth.sh pwc``).
-* The S1WC lookup stage still selects an entry, reads it through a 64-way
-  multiplexer and checks its parity in one cycle, and the parity result
-  clears the entry in the same cycle. This is the longest path of
-  ``pst_pwc`` after the replacement bits (see Walk-cache area).
+* ``syn/synth.sh pwc`` (the speed script) was last run before the filled
+  bit and the three-cycle lookup, and met the margin by 4.7 ps (226.7 ps).
 * The module sharing of ``syn/synth.sh`` relies on an option that the slang
   frontend marks experimental.
 * The netlist checks ran on the RTL before the last three RTL changes, and
