@@ -522,6 +522,12 @@ failing run with its command line. For example,
 ``PST_TEST_DIR=/tmp/sweep PST_SWEEP_CYCLES=40000 scripts/seed_sweep.sh 10 1001``
 runs the randomized and race tests of its default list on seeds 1001 to 1010.
 
+``top2_random_e`` runs the random test of ``top2_random`` on seed 2007, the
+first seed on which the sweep failed, so that CI reports the failure as a
+known one. It fails in ``pst_l2_dupway_sva`` when a store's walk result is
+written into a second 4 KiB way beside an entry of the same page that was
+filled with the guest dirty bit clear.
+
 To look at a failing run, you can add ``+trace_from=N`` and ``+trace_to=M`` to
 its command line. The top-level scoreboard then prints every accepted lookup
 with its context, every response and every invalidation accepted or
