@@ -43,14 +43,14 @@ again and pass. ``.ci/run`` was not run again.
    * - mutation table in CI, rows 1 to 30 and 68 to 76 (deliberate test bugs)
      - 37 killed, row 16 proved equivalent by ``dv/eqy/row16.eqy`` and row 28 by ``dv/eqy/row28.sby``; rows 68 to 70 and 74 to 76 are killed by the walker and MSHR proofs
      - ``make mutants``
-   * - the other mutation rows, 31 to 67
-     - run on this tree with ``scripts/mutants.py run --rows 31-67`` (19.5 processor-minutes): 34 killed, row 57 proved equivalent by ``dv/eqy/row57.eqy``, row 48 waived, row 37 gone with its line and taken out; the whole table has not been run as one ``make mutants-all``
+   * - the placed mutation rows, 31 to 77
+     - run on this tree with ``scripts/mutants.py run --rows 31-77 --jobs 3`` (25.9 processor-minutes): 44 killed, row 57 proved equivalent by ``dv/eqy/row57.eqy``, row 48 waived; the whole table has not been run as one ``make mutants-all``
      - ``make mutants-all`` (outside CI)
    * - CI wall time, two cores
      - 47.5 minutes (2,851 s) and 94.8 processor-minutes on ``taskset -c 0,1`` with ``nproc`` 2: test 2,847 s (43.5), formal 1,965 s (11.5), mutants 1,691 s (37.3), elab 793 s (1.8), lint 395 s (0.6), coverage 3 s (0.1); other processes were kept off those two cores
      - ``.ci/run``
    * - slow-corner timing of the two-core build, unplaced
-     - 881,118 cells; setup met, worst slack 230.0 ps, no endpoint under the 222 ps margin; worst path between units 555.0 ps (on the RTL before the walker's clear task and the L2 hit check's shared permission function, both proved equivalent for every input a TLB sends)
+     - 881,118 cells; setup met, worst slack 230.0 ps, no endpoint under the 222 ps margin; worst path between units 555.0 ps (on the RTL before the walker's clear task and the L2 hit check's shared permission function, both proved equivalent for every input a TLB sends, and before a failed L2 permission check cleared every matching way)
      - ``make synth`` (outside CI), see ``doc/synthesis.rst``
    * - slow-corner timing, unplaced, every unit at layout size
      - every unit met the 222 ps margin on earlier RTL; the least was ``pst_pwc`` with 226.7 ps. Not rerun on this tree
@@ -74,11 +74,25 @@ Known issues
 Each line is a failing test, a missed target, an unbuilt feature or a known
 weakness, with its reason.
 
-Failing tests: none. ``dv/known_failures.txt`` is empty.
+Failing tests, listed in ``dv/known_failures.txt`` so that they do not fail
+CI:
+
+- ``top2_random_dupway`` (the two-core random test, seed 2007, 5,000 cycles)
+  fails the random test's own check of at least three lookups per error page
+  type, because 5,000 cycles give two. It was added because it held one
+  page in two 4 KiB ways of an L2 set. That fault is fixed, and
+  ``top2_random_dupway_long`` (the same seed for 20,000 cycles) and
+  ``l2slice_global_store`` cover it.
 
 Timing, synthesis and layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+- The slice guide's Limitations section says that two MSHR keys that differ
+  only in the stage-2 root can both be written. Both entries would have the
+  same L2 tag, so ``pst_l2_dupway_sva`` would fire on that state. No run has
+  reached it.
+- No mutation row covers the clear of every matching way after a failed
+  permission check.
 - No walk-cache test requires the miss when a fill rewrites the selected
   entry at the end of its select cycle. Only the wide phase fills a
   structure past capacity, and it accepts any miss.
@@ -312,10 +326,10 @@ Verification
 - Mutation row 48 (the round-robin pointer held at zero) is waived. No test
   checks an arbiter's pick order, and ``l2slice_starve`` only moves from a
   worst park of 216 to 227 cycles.
-- CI runs mutation rows 1 to 30 and the walker proof rows 68 to 70. The
-  other placed rows run in ``make mutants-all``, outside CI.
-- For mutation rows 71 and 72, SymbiYosys's trace converter crashes after
-  ``abc bmc3`` finds a counterexample, and ``scripts/mutants.py`` counts the
+- CI runs mutation rows 1 to 30 and the proof rows 68 to 76. The other
+  placed rows run in ``make mutants-all``, outside CI.
+- For mutation row 76, SymbiYosys's trace converter crashes after
+  ``abc pdr`` finds a counterexample, and ``scripts/mutants.py`` counts the
   engine's verdict.
 
 Later work, not built: five-level guest paging, 16 KiB and 64 KiB host
