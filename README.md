@@ -71,19 +71,18 @@ clock (450 MHz target in ASAP7) and one active-low asynchronous reset.
 - An APB4 register block with per-core contexts, shadow registers and an
   atomic commit, and the C header `sw/pst_regs.h`.
 
-The specification is `doc/interface.rst` and the architecture
-`doc/architecture.rst`. `doc/index.rst` lists the unit guides, the design
-review and the test plan. The RTL is in `rtl/` (file list `rtl/pst_full.f`,
-shared localparams in `rtl/include/`), the testbenches, checkers and tests in
-`dv/`, the proofs in `formal/`, the protocol models in `model/` and the flow
-scripts in `syn/`.
+The [documentation index](doc/index.rst) lists the interface specification,
+the architecture, the unit guides, the design review and the test plan. The
+RTL is in `rtl/` (file list `rtl/pst_full.f`, shared localparams in
+`rtl/include/`), the testbenches, checkers and tests in `dv/`, the proofs in
+`formal/`, the protocol models in `model/` and the flow scripts in `syn/`.
 
 ## Running
 
 The test command is `make ci`, which `.ci/run` calls after it installs the
-Debian packages it uses and checks for Verilator 5.052, slang, Yosys with
-the slang frontend, SymbiYosys and eqy. `make ci` runs the CI targets side
-by side and prints the wall time and processor time of each. `PST_JOBS`
+Debian packages it uses and checks that Verilator, slang, Yosys, SymbiYosys
+and eqy are on the path. `make ci` runs the CI targets side by side and
+prints the wall time and processor time of each. `PST_JOBS`
 sets the job count (default `nproc`).
 
 | target | what it does |
@@ -122,16 +121,10 @@ cores, 4 slices, 8 walkers).
 | answers of the two-core random test, per run of about 200,000 cycles | none | 52,497 to 94,715 | `top2_random`, `_b`, `_c`, `_d` |
 
 The walk figures are measured with the accessed bits and access flags of the
-benchmark's tables set in advance, as `doc/interface.rst` states, so those
+benchmark's tables set in advance, as the interface specification states, so those
 walks issue no updates. With those bits clear, so that walks issue hardware
 updates, `top_perf_walk` measures 1.72 walks per 100 cycles. That is not the
 target's condition.
-
-`.ci/run` on a clean clone with an empty HOME, held to two cores
-(`taskset -c 0,1`), passes in 47.5 minutes and 94.8 processor-minutes
-(test 2,847 s, formal 1,965 s, mutants 1,691 s, elab 793 s, lint 395 s,
-coverage 3 s, side by side). The known-issues page gives the other check
-results.
 
 Unit layouts, each a separate top at the parameters given, from
 `syn/config.mk` and `syn/constraint.sdc` (slack in ps, WC the slow corner,
@@ -150,17 +143,12 @@ BC the fast corner, all routed with no DRC or antenna violation):
 | `walk` | `NUM_SLICES=2`, `NUM_WALKERS=2` | 40,900 | 5,326.6 | 254.2 | 28.4 | 747.3 | 0.8 |
 
 Each row is measured by `syn/pnr.sh <unit>`, which `make pnr` runs for
-every unit. The `sdn`, `axi` and `csr` layouts are of an earlier tree with
-the same RTL for those units. The `pwc` layout is of the RTL before the
-walk-cache filled bit and the three-cycle walk-cache lookup. The `walk`
-layout is of the walker with the two-cycle lookup, whose answer pipelines
-are one stage shorter. The `xbar` and `itlb` layouts are of this tree's RTL
-for those units. `l1tlb` (the DTLB with both ports) and `l2slice` have no
-finished layout.
-`doc/synthesis.rst` gives the worst paths and the run times.
+every unit. The `pwc` and `walk` rows are of earlier RTL of those units, and
+`l1tlb` (the DTLB with both ports) and `l2slice` have no finished layout
+(synthesis guide, Layout results).
 
 ## Known issues
 
 The check results of this tree, the CI time and every failing test, missed
 target, unbuilt feature and known weakness are listed in
-[doc/known_issues.rst](doc/known_issues.rst).
+[Known issues and check results](doc/known_issues.rst).
