@@ -252,6 +252,10 @@ Verification
 - The crossbar and MSHR proofs vary only a few bits of each key, ID and
   record, and the crossbar return proof took 832 s on a loaded machine
   against the 1,200 s limit per proof file.
+- The proof limits are wall-clock times, so ``make formal`` depends on the
+  machine's load. A two-core ``.ci/run`` started while two layouts and a
+  synthesis ran on the other six cores timed out in the ``reach_one`` cover
+  task of ``formal/walk`` (63 s on its own), and that run was stopped.
 - The MSHR answer bound (``formal/mshr`` task ``bound``) is proved with two
   MSHRs and two waiters, so ``K`` is capped at 2 instead of six kinds, with a
   walker that takes a request within 2 cycles and answers within 2, forwards
