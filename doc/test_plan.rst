@@ -522,6 +522,33 @@ failing run with its command line. For example,
 ``PST_TEST_DIR=/tmp/sweep PST_SWEEP_CYCLES=40000 scripts/seed_sweep.sh 10 1001``
 runs the randomized and race tests of its default list on seeds 1001 to 1010.
 
+The RTL of this tree passed 1,103 sweep runs on seeds from 3001, every one
+with the Verilator seed equal to ``+seed``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Test
+     - Runs
+     - Length
+   * - ``top2_random``, ``top2_random_b``, ``top2_random_c``
+     - 154 each
+     - 40,000 cycles (20,000 for the first four seeds), 1,574 to 27,992
+       answers per run
+   * - ``top2_race_global``, ``top2_l2_fill_window``
+     - 152 each
+     - the test's own length
+   * - ``top_race_global``, ``top_sdn_mid_walk``, ``top_inv_storm``
+     - 105 each
+     - the test's own length
+   * - ``top2_wc_inv_sweep``
+     - 22
+     - the test's own length
+
+The full-size random tests, ``top2_random_d`` and the other tests of the
+default list were not swept.
+
 To look at a failing run, you can add ``+trace_from=N`` and ``+trace_to=M`` to
 its command line. The top-level scoreboard then prints every accepted lookup
 with its context, every response and every invalidation accepted or
