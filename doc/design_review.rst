@@ -159,7 +159,7 @@ First review
        runs unit by unit at reduced sizes (see the synthesis guide, Layout
        decision). The current unit figures are in the synthesis guide,
        Results. Nine units have a finished layout that passes at both
-       corners, the ``pwc`` and ``walk`` layouts on earlier RTL, and ``l1tlb`` and ``l2slice`` have none (synthesis guide,
+       corners, the ``walk`` layout on earlier RTL, and ``l1tlb`` and ``l2slice`` have none (synthesis guide,
        Layout results).
 
 Second review

@@ -128,19 +128,15 @@ Timing, synthesis and layout
   for its route. The reduced slice (54,957 cells) stays above the
   40,000-cell guide, because its own level and its eight way checks do not
   shrink with the MSHR count, and only six 4 KiB ways have been tested.
-- The ``pwc`` layout is of the RTL before the walk-cache filled bit and the
-  three-cycle lookup.
 - The ``itlb`` layout (37,163 cells) meets setup at the slow corner by
   222.5 ps and hold at the fast corner by 1.8 ps. Its route waited about an
   hour for memory while other builds ran, and the flow took 154 minutes.
 - The hold slack at the fast corner is under 3 ps in every unit layout (0.3
-  ps in ``adupd`` and 0.4 ps in ``ras``, both from an input port), because the
+  ps in ``adupd``, 0.4 ps in ``ras`` and ``pwc``), because the
   flow repairs hold to 5 ps and routing takes most of it.
 - ``syn/pnr.sh`` waits for free memory before a unit's detailed route, sized
   by an estimate of 1.5 GB and 0.3 GB per thousand cells; two units that
   start routing at once can still exceed it.
-- The walk-cache filled bit was added after the ``pwc`` layout. It is timed
-  only unplaced, in ``make synth`` of the two-core build.
 - The port delays of the unit layouts are taken from one flop's clock pin,
   so the neighbour's clock insertion delay is assumed equal to the unit's own
   and skew between flops is left to the 50 ps uncertainty.

@@ -863,12 +863,12 @@ routing along the edges of the small units.
      - passes: every net routed, no DRC or antenna violation
    * - ``pwc``
      - ``S1WC_ENTRIES=8``, ``S2WC_ENTRIES=8``, ``NTLB_ENTRIES=8``
-     - 27,561
-     - 3,791.1
-     - 87.4
-     - 30.0
-     - 825.8
-     - 1.8
+     - 27,188
+     - 3,931.5
+     - 93.5
+     - 38.0
+     - 850.8
+     - 0.4
      - passes: every net routed, no DRC or antenna violation
    * - ``adupd``
      - ``NUM_WALKERS=8``
@@ -907,12 +907,14 @@ setup path ran from the miss-request input ``l1_mreq`` to the output
 ``ras`` took 25 minutes. Its worst setup path runs from the event input
 ``slice_event`` to ``ras_inc_s1``, and its worst hold path at BC, with
 0.4 ps, from the input ``csr_count_clear`` to a counter flop, so routing took
-4.6 ps of the 5 ps hold margin there. ``pwc`` took 108 minutes (56 of them
-in detailed routing, 9.2 GB peak). Its worst setup path runs from the
-broadcast descriptor input ``sdn_bc_desc`` into an S1WC record, through the
-600 ps input budget, and its worst hold path at BC from ``sdn_bc_desc`` into
-the last-descriptor register. The ``pwc`` layout is of the RTL before the
-filled bit of each entry was added (see the walk-cache guide, Parity).
+4.6 ps of the 5 ps hold margin there. ``pwc``, on the RTL with the filled bit and the three-cycle lookup, took
+101 minutes (73 of them in detailed routing, 9.2 GB peak) while the
+``l1tlb`` layout was synthesized and placed beside it. Its worst setup path
+at WC runs from the lookup input ``s1_lk_valid`` into an S1WC record,
+through the 600 ps input budget. An earlier layout, on the RTL before the
+filled bit and the three-cycle lookup, had 27,561 cells and 87.4 ps of
+setup slack at WC, with its worst path from the broadcast descriptor input
+``sdn_bc_desc``.
 ``adupd`` took 32 minutes in its third run, the first on a machine not
 shared with a CI run. Its worst setup path runs from the input
 ``walk_stale`` to the output ``xwr_data`` through both port budgets, and its

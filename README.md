@@ -138,12 +138,13 @@ BC the fast corner, all routed with no DRC or antenna violation):
 | `ras` | `NUM_CORES=2`, `NUM_SLICES=2` | 7,781 | 886.3 | 468.6 | 29.9 | 1,057.0 | 0.4 |
 | `adupd` | `NUM_WALKERS=8` | 11,647 | 1,473.3 | 72.2 | 23.5 | 545.8 | 0.3 |
 | `xbar` | `NUM_CORES=2`, `NUM_SLICES=2` | 13,498 | 1,684.3 | 217.9 | 24.0 | 624.6 | 0.8 |
-| `pwc` | 8 entries in each of `S1WC`, `S2WC`, `NTLB` | 27,561 | 3,791.1 | 87.4 | 30.0 | 825.8 | 1.8 |
+| `pwc` | 8 entries in each of `S1WC`, `S2WC`, `NTLB` | 27,188 | 3,931.5 | 93.5 | 38.0 | 850.8 | 0.4 |
 | `itlb` | `ENTRIES=8`, `NUM_PORTS=1`, `IS_ITLB=1` | 37,163 | 5,172.7 | 222.5 | 28.5 | 693.4 | 1.8 |
 | `walk` | `NUM_SLICES=2`, `NUM_WALKERS=2` | 40,900 | 5,326.6 | 254.2 | 28.4 | 747.3 | 0.8 |
 
 Each row is measured by `syn/pnr.sh <unit>`, which `make pnr` runs for
-every unit. The `pwc` and `walk` rows are of earlier RTL of those units, and
+every unit. The `walk` row is of the walker before its answer pipelines grew
+by one stage with the three-cycle walk-cache lookup, and
 `l1tlb` (the DTLB with both ports) and `l2slice` have no finished layout
 (synthesis guide, Layout results).
 
