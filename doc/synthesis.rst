@@ -949,9 +949,16 @@ The other units have no finished layout:
    * - Unit
      - State
    * - ``l1tlb``
-     - the DTLB with both data ports at eight entries: 60,178 cells after
-       global routing. Its detailed routing was started and was not finished
-       when these figures were taken.
+     - the DTLB with both data ports at eight entries: 60,178 cells and
+       8,050.5 um2 after global routing, with 11.7 ps of setup and 5.2 ps of
+       hold slack at that stage. The worst setup path runs from the
+       broadcast descriptor input ``sdn_bc_desc`` through the 600 ps input
+       budget into the answer register of an L1 slot (``l1_sl_ans_q``). The
+       second attempt ended its first detailed-routing iteration after 40
+       minutes with 16,660 violations at 18.2 GB and was stopped in the
+       second iteration, 173 minutes after its start, to free the machine.
+       The first attempt was stopped in detailed routing when the machine
+       shut down.
    * - ``l2slice``
      - not run
 
