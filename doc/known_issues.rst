@@ -8,15 +8,13 @@ feature and known weakness, with its reason.
 Check results
 -------------
 
-The figures below are from one run of ``.ci/run`` on a clean clone of this
-tree with an empty HOME, held to two cores, unless the row names another
-command. The commits after that run change documents, take out mutation
-row 37, which CI does not run, and make three changes of form: the MSHRs
-call the shared permission function, the slice tests share one bound
-function and the mutation script runs every test through one helper. After
-those, ``make test FILTER=l2s``, ``make lint``, ``make elab``, the MSHR
-proofs, mutation rows 16, 29, 69 and 74 and ``top2_l2_fill_window`` were run
-again and pass. ``.ci/run`` was not run again.
+The two-core time of ``.ci/run`` was last measured on an earlier tree,
+before the three-cycle walk-cache lookup, the walker's clear task, the L2 hit
+check's shared permission function, the clear of every matching L2 way, the
+rewritten walker and MSHR proofs and four new tests. Two runs on this tree,
+held to two cores, were stopped, because layouts and a synthesis on the
+other six cores made every target two to three times slower than on a quiet
+machine. Each row below says which tree and which run its figure is from.
 
 .. list-table::
    :header-rows: 1
@@ -26,47 +24,50 @@ again and pass. ``.ci/run`` was not run again.
      - result
      - command
    * - lint, both builds
-     - clean (waivers with reasons)
+     - clean (waivers with reasons), on this tree in the stopped two-core run
      - ``make lint``
    * - tests
-     - 168 tests, all pass; ``dv/known_failures.txt`` is empty
+     - on this tree: 172 tests, 171 pass and ``top2_random_dupway`` fails as listed in ``dv/known_failures.txt``, in one ``make test`` run with ``PST_JOBS=2`` and coverage off
      - ``make test``
    * - elaboration, both builds
-     - no latch, loop, undriven or multiply driven net; 192 registers without asynchronous reset, each waived with its reason in ``rtl/reset_waivers.txt``, none holding control state
+     - no latch, loop, undriven or multiply driven net; 198 registers without asynchronous reset, each waived with its reason in ``rtl/reset_waivers.txt``, none holding control state; on this tree in the stopped two-core run
      - ``make elab``
    * - proofs
-     - ``formal/sdn`` (shootdown, abc pdr), ``formal/nostale`` (no stale fill, abc pdr), ``formal/xbar`` (delivery, credits, fairness, return order and records, unbounded), ``formal/walk`` and ``formal/walk`` two-slice (no result without a request, at most one result and the answer bound, all unbounded by k-induction at a walk limit of 16) and ``formal/mshr`` (ownership, single answers, own page and MSHR answer bound unbounded) pass
+     - on this tree, all seven proof files pass (803 s wall while a test run used two other cores): ``formal/sdn`` (shootdown, abc pdr), ``formal/nostale`` (no stale fill, abc pdr), ``formal/xbar`` (delivery, credits, fairness, return order and records, unbounded), ``formal/walk`` and ``formal/walk`` two-slice (no result without a request, at most one result and the answer bound, all unbounded by k-induction at a walk limit of 16) and ``formal/mshr`` (ownership, single answers, own page and MSHR answer bound, unbounded)
      - ``make formal``
    * - line, branch and expression coverage of the RTL
-     - 99.7 % lines, 99.2 % branches, 98.6 % expressions (every file above 90 %; the least lines 98.8 % and branches 96.0 % in ``pst_l2slice.v``, the least expressions 94.9 % in ``pst_ras.v``), 65 of 65 cover points hit
+     - on the earlier tree: 99.7 % lines, 99.2 % branches, 98.6 % expressions (every file above 90 %; the least lines 98.8 % and branches 96.0 % in ``pst_l2slice.v``, the least expressions 94.9 % in ``pst_ras.v``), 65 of 65 cover points hit. Not measured on this tree
      - ``make coverage``
    * - mutation table in CI, rows 1 to 30 and 68 to 76 (deliberate test bugs)
-     - 37 killed, row 16 proved equivalent by ``dv/eqy/row16.eqy`` and row 28 by ``dv/eqy/row28.sby``; rows 68 to 70 and 74 to 76 are killed by the walker and MSHR proofs
+     - on this tree in the stopped two-core run: 37 killed, row 16 proved equivalent by ``dv/eqy/row16.eqy`` and row 28 by ``dv/eqy/row28.sby``, none survived; rows 68 to 70 and 74 to 76 are killed by the walker and MSHR proofs
      - ``make mutants``
    * - the placed mutation rows, 31 to 77
-     - run on this tree with ``scripts/mutants.py run --rows 31-77 --jobs 3`` (25.9 processor-minutes): 44 killed, row 57 proved equivalent by ``dv/eqy/row57.eqy``, row 48 waived; the whole table has not been run as one ``make mutants-all``
+     - ``scripts/mutants.py run --rows 31-77 --jobs 3`` (25.9 processor-minutes) on the tree before the clear of every matching L2 way: 44 killed, row 57 proved equivalent by ``dv/eqy/row57.eqy``, row 48 waived; the whole table has not been run as one ``make mutants-all``
      - ``make mutants-all`` (outside CI)
    * - CI wall time, two cores
-     - 47.5 minutes (2,851 s) and 94.8 processor-minutes on ``taskset -c 0,1`` with ``nproc`` 2: test 2,847 s (43.5), formal 1,965 s (11.5), mutants 1,691 s (37.3), elab 793 s (1.8), lint 395 s (0.6), coverage 3 s (0.1); other processes were kept off those two cores
+     - on the earlier tree: 47.5 minutes (2,851 s) and 94.8 processor-minutes on ``taskset -c 0,1`` with ``nproc`` 2: test 2,847 s (43.5), formal 1,965 s (11.5), mutants 1,691 s (37.3), elab 793 s (1.8), lint 395 s (0.6), coverage 3 s (0.1), with other processes kept off those two cores. Not measured on this tree
      - ``.ci/run``
    * - slow-corner timing of the two-core build, unplaced
      - 881,118 cells; setup met, worst slack 230.0 ps, no endpoint under the 222 ps margin; worst path between units 555.0 ps (on the RTL before the walker's clear task and the L2 hit check's shared permission function, both proved equivalent for every input a TLB sends, and before a failed L2 permission check cleared every matching way)
-     - ``make synth`` (outside CI), see ``doc/synthesis.rst``
+     - ``make synth`` (outside CI), see the synthesis guide, Two-core build
    * - slow-corner timing, unplaced, every unit at layout size
      - every unit met the 222 ps margin on earlier RTL; the least was ``pst_pwc`` with 226.7 ps. Not rerun on this tree
-     - ``syn/synth.sh <unit>``, see ``doc/synthesis.rst``
+     - ``syn/synth.sh <unit>``, see the synthesis guide, Results
    * - layout, unit by unit at reduced sizes
-     - ``sdn``, ``axi``, ``csr``, ``xbar``, ``ras``, ``adupd``, ``pwc`` and ``itlb`` pass at both corners (README table); ``walk`` did not finish, ``l1tlb`` and ``l2slice`` have no layout
+     - ``sdn``, ``axi``, ``csr``, ``xbar``, ``ras``, ``adupd``, ``pwc``, ``itlb`` and ``walk`` pass at both corners (README table; ``walk`` on RTL before the three-cycle walk-cache lookup); ``l1tlb`` did not finish detailed routing and ``l2slice`` has no layout
      - ``syn/pnr.sh <unit>`` (``make pnr``)
    * - reset of the netlist from X in Icarus
      - passed on an earlier tree's two-core netlist (645,170 cells), 2,665 checks, and failed on a copy with one flop's reset removed; not rerun on this tree
      - ``make netlist-reset`` (outside CI)
    * - two-core smoke test on the netlist
-     - passed on an earlier tree's netlist, with the C++ compile run by hand with the script's command; not rerun on this tree
+     - passed on an earlier tree's netlist, with the C++ compile run outside the script with the script's command; not rerun on this tree
      - ``make netlist-test`` (outside CI)
    * - protocol models
-     - 34 of 34 configurations give their expected result, 14.4 processor-minutes on two threads; ``slice`` and ``slice_rtl`` check progress with lookups of one context (``doc/models.rst``)
+     - 34 of 34 configurations give their expected result, 14.4 processor-minutes on two threads; ``slice_progress`` and ``slice_rtl_progress`` check progress with lookups of one context (models guide)
      - ``make model`` (outside CI)
+   * - seed sweeps of the top-level random and race tests
+     - 1,103 runs on seeds from 3001 pass on this tree's RTL (test plan, Seed sweeps)
+     - ``scripts/seed_sweep.sh`` (outside CI)
 
 Known issues
 ------------
@@ -122,8 +123,12 @@ Timing, synthesis and layout
   Three earlier attempts were stopped in detailed routing, once for lack of
   memory and twice for time.
 - ``l1tlb`` (the DTLB at 8 entries with both data ports) has no finished
-  layout. Its first attempt reached detailed routing with 60,178 cells after
-  global routing and was stopped when the machine shut down.
+  layout. Two attempts reached detailed routing with 60,178 cells. The
+  first was stopped when the machine shut down, and the second after its
+  first routing iteration (16,660 violations left, 18.2 GB), to free the
+  machine. After global routing its setup slack at WC was only 11.7 ps, on
+  the path from the broadcast descriptor input ``sdn_bc_desc`` into an L1
+  slot's answer register, so routed parasitics may turn it negative.
 - ``l2slice`` has not been laid out, because it needs the machine to itself
   for its route. The reduced slice (54,957 cells) stays above the
   40,000-cell guide, because its own level and its eight way checks do not

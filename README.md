@@ -101,7 +101,7 @@ sets the job count (default `nproc`).
 ## Measured results
 
 Each figure below is printed as a `PERF` line by the named test, which
-`make test` runs. The top-level figures are from the full-size build (8
+`make test` runs, and is from one `make test` run of this tree. The top-level figures are from the full-size build (8
 cores, 4 slices, 8 walkers).
 
 | figure | target | measured | test |
@@ -110,20 +110,20 @@ cores, 4 slices, 8 walkers).
 | L1 hits per port per cycle | 1 | 1.000 | `top_perf_l1` |
 | L2-hit fill latency, port idle | 9 cycles | 9 cycles | `top_perf_l2` |
 | L2-hit fill latency, hits every cycle on the port | 9 cycles | 9 cycles | `top_perf_l2` |
-| nested walks per 100 cycles, 60-cycle memory, warm walk caches, 64 MiB random footprint | 4 | 5.00 | `top_perf_walk` |
+| nested walks per 100 cycles, 60-cycle memory, warm walk caches, 64 MiB random footprint | 4 | 4.98 | `top_perf_walk` |
 | hits per fetch port per cycle during those walks (lowest port) | 1 | 1.000 | `top_perf_walk` |
 | single-page invalidation, every lookup port busy, walks in flight | 48 cycles | 9 cycles | `top_perf_inv` |
 | eight INVLPGs issued in one cycle | 48 cycles | 16 cycles | `top_perf_inv` |
-| nested walks per 100 cycles, walker alone | 4 | 5.30 | `walk_perf` |
-| worst lookup answer time, every port missing on faulting and slow pages | the bound of the specification | 39,160 cycles (bound 12,299,893) | `top_bound_stress` |
-| the same with a walk limit of 2,000 cycles | the bound of the specification | 9,566 cycles | `top_bound_stress_b` |
-| answers of the full-size random test, per run of about 85,000 cycles | none | 18,313 to 37,268 | `top_random`, `_b`, `_c`, `_d` |
-| answers of the two-core random test, per run of about 200,000 cycles | none | 52,497 to 94,715 | `top2_random`, `_b`, `_c`, `_d` |
+| nested walks per 100 cycles, walker alone | 4 | 5.24 | `walk_perf` |
+| worst lookup answer time, every port missing on faulting and slow pages | the bound of the specification | 39,181 cycles (bound 12,299,893) | `top_bound_stress` |
+| the same with a walk limit of 2,000 cycles | the bound of the specification | 9,131 cycles | `top_bound_stress_b` |
+| answers of the full-size random test, per run of about 85,000 cycles | none | 19,848 to 49,145 | `top_random`, `_b`, `_c`, `_d` |
+| answers of the two-core random test, per run of about 200,000 cycles | none | 52,101 to 90,311 | `top2_random`, `_b`, `_c`, `_d` |
 
 The walk figures are measured with the accessed bits and access flags of the
 benchmark's tables set in advance, as the interface specification states, so those
 walks issue no updates. With those bits clear, so that walks issue hardware
-updates, `top_perf_walk` measures 1.72 walks per 100 cycles. That is not the
+updates, `top_perf_walk` measures 1.63 walks per 100 cycles. That is not the
 target's condition.
 
 Unit layouts, each a separate top at the parameters given, from
