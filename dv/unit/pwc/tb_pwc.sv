@@ -961,16 +961,22 @@ module tb_pwc;
     n_cleared += 12;
   endtask
 
-  // Flip one stored bit, or the parity bit, of a valid slot
-  task automatic inject(table_e tab, int k, bit parity_only);
-    ent_t e;
-    int   idx;
-    e = wild_entry(tab, 16'h1000 + 16'(k));
+  // Fill a record, then flip one stored bit, or the parity bit, of its slot
+  task automatic fill_and_flip(table_e tab, logic [VMID_W-1:0] vmid, bit parity_only,
+                               output ent_t e, output int idx);
+    e = wild_entry(tab, vmid);
     direct_fill(e);
     idx = find_slot(e);
     if (idx < 0 || !slot_valid(tab, idx)) fail("filled record not found in the array");
     @(negedge clk);
     flip_slot(tab, idx, parity_only);
+  endtask
+
+  // Flip one stored bit, or the parity bit, of a valid slot
+  task automatic inject(table_e tab, int k, bit parity_only);
+    ent_t e;
+    int   idx;
+    fill_and_flip(tab, 16'h1000 + 16'(k), parity_only, e, idx);
     probe_slot(tab, idx);
     foreach (model[i]) if (model[i].tab == tab && same_key(model[i], e)) model[i].killed = cycle;
   endtask
@@ -1140,12 +1146,7 @@ module tb_pwc;
     ent_t e;
     int idx;
     logic [PN_W-1:0] page;
-    e = wild_entry(T_S1, 16'h5100);
-    direct_fill(e);
-    idx = find_slot(e);
-    if (idx < 0) fail("filled record not found in the array");
-    @(negedge clk);
-    flip_slot(T_S1, idx, 1);
+    fill_and_flip(T_S1, 16'h5100, 1, e, idx);
     forced_q.push_back(slot_lookup(T_S1, idx, page));
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -1219,12 +1220,7 @@ module tb_pwc;
       ent_t e;
       int idx;
       logic [PN_W-1:0] page;
-      e = wild_entry(T_S1, 16'h5000);
-      direct_fill(e);
-      idx = find_slot(e);
-      if (idx < 0) fail("filled record not found in the array");
-      @(negedge clk);
-      flip_slot(T_S1, idx, 1);
+      fill_and_flip(T_S1, 16'h5000, 1, e, idx);
       random_on = 1;
       wait_quiet(200);
       @(negedge clk);
