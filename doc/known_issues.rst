@@ -251,12 +251,15 @@ Verification
   counters only from above in its invalidation rounds, because the
   specification lets the event be raised or not.
 - The crossbar and MSHR proofs vary only a few bits of each key, ID and
-  record, and the crossbar return proof took 832 s on a loaded machine
-  against the 1,200 s limit per proof file.
-- The proof limits are wall-clock times, so ``make formal`` depends on the
-  machine's load. A two-core ``.ci/run`` started while two layouts and a
-  synthesis ran on the other six cores timed out in the ``reach_one`` cover
-  task of ``formal/walk`` (63 s on its own), and that run was stopped.
+  record.
+- Each proof file of ``make formal`` and each run of ``scripts/mutants.py``
+  is limited by the processor time of all its processes (3,000 s per proof
+  file, 1,800 s per mutant run), with a wall-clock backstop of 5,400 s. An
+  earlier wall-clock limit of 1,200 s per proof file failed CI on an
+  eight-core machine with every target side by side, where the MSHR answer
+  bound (255 s on its own) did not finish, and the MSHR proof baselines of
+  ``make mutants`` failed the same way. A machine loaded by other work can
+  still reach the wall-clock backstop.
 - The MSHR answer bound (``formal/mshr`` task ``bound``) is proved with two
   MSHRs and two waiters, so ``K`` is capped at 2 instead of six kinds, with a
   walker that takes a request within 2 cycles and answers within 2, forwards
@@ -291,7 +294,8 @@ Verification
 - The walker proofs' invariants name internal signals of ``pst_walk``
   (walker guide, Exactly-once proof). A change to the phase encoding or the
   context registers must be carried into the harness, or the induction step
-  fails and the task falls back to pdr or its 600 s limit.
+  fails and the task falls back to pdr until the processor-time limit of
+  its file.
 - The no-stale-fill proof (``formal/nostale``) has abstract walker, slice,
   crossbar and L1 agents with restricted tag and page bits. Its checker
   ``pst_nostale_sva`` runs in every top-level test, but a planted stale fill is

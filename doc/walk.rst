@@ -510,10 +510,11 @@ cannot reach a broken answer bound, and pdr turns a design that breaks a
 property into a counterexample trace instead of a failed induction step.
 The ``-l`` turns off the anytime schedule that SymbiYosys gives pdr, with
 which the deep traces of planted bugs took longer to find. When the proof
-passes, k-induction finishes first and SymbiYosys stops pdr. Each task
-stops itself after 600 seconds. ``make formal`` counts a task that fails,
-ends undecided, stops with an error or runs out of time as a failure, and
-names the properties that the task asserts.
+passes, k-induction finishes first and SymbiYosys stops pdr. ``make formal``
+stops a proof file after 3,000 processor-seconds of all its engines, or after
+5,400 s of wall-clock time, and counts a task that fails, ends undecided,
+stops with an error or runs out of time as a failure, and names the
+properties that the task asserts.
 
 The harness reads hierarchical names, so the scripts read all sources with
 ``read_slang``. That front end leaves the context arrays as memories, which

@@ -2,7 +2,13 @@
 # Runs every SymbiYosys proof under formal/ and fails unless each one passes.
 set -uo pipefail
 cd "$(dirname "$0")/.."
+root=$PWD
 mkdir -p build/formal
+
+# Processor seconds per proof file, about six times the largest file on a quiet machine, and a
+# wall-clock backstop
+cpu_limit=${PST_FORMAL_CPU:-3000}
+wall_limit=${PST_FORMAL_WALL:-5400}
 pass=0
 fail=0
 shopt -s nullglob
@@ -15,7 +21,9 @@ for sby_file in "${proofs[@]}"; do
   name=$(basename "$sby_file" .sby)
   dir=$(dirname "$sby_file")
   echo "== sby $sby_file"
-  if (cd "$dir" && timeout 1200 sby -f --prefix "../../build/formal/$name" "$(basename "$sby_file")") >"build/formal/$name.log" 2>&1 \
+  # Limit each file by processor time, as CI runs it beside other targets on a loaded machine
+  if (cd "$dir" && python3 "$root/scripts/proc_limit.py" --cpu "$cpu_limit" --wall "$wall_limit" -- \
+      sby -f --prefix "../../build/formal/$name" "$(basename "$sby_file")") >"build/formal/$name.log" 2>&1 \
       && ! grep -qE "DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)" "build/formal/$name.log"; then
     echo "PASS $name"
     pass=$((pass + 1))
@@ -41,6 +49,7 @@ print("; ".join(word + " " + " ".join(names[kind]) for kind, word in (("$assert"
                 if names[kind]))' "$work/model/design.json" 2>/dev/null)
       echo "  $task: ${props:-no model was built, so its properties are not known}"
     done
+    grep "^proc_limit: stopped" "build/formal/$name.log"
     tail -5 "build/formal/$name.log"
     fail=$((fail + 1))
   fi

@@ -14,8 +14,14 @@ import tempfile
 import threading
 import time
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import proc_limit  # noqa: E402
+
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = "dv/mutants.tsv"
+
+# Wall-clock seconds after which any run stops, whatever its processor time
+WALL_BACKSTOP = 5400
 COLUMNS = ["id", "file", "line", "class", "operator", "old", "new", "test"]
 HEADER = [
     "# Mutation table. Every row is a deliberate test bug: a one-line fault that",
@@ -397,23 +403,15 @@ def place(args):
 # Run
 
 def measured(command, cwd, output, limit, env=None):
-    # Run a command in its own process group and return its exit code and the processor
-    # seconds of it and every descendant it waited for; None as the code means a time-out
-    process = subprocess.Popen(command, cwd=cwd, stdout=output, stderr=subprocess.STDOUT,
-                               env=env, start_new_session=True)
-    deadline = None if limit is None else time.monotonic() + limit
-    while True:
-        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
-        if pid:
-            break
-        if deadline is not None and time.monotonic() > deadline:
-            os.killpg(process.pid, signal.SIGKILL)
-            pid, status, usage = os.wait4(process.pid, 0)
-            process.returncode = -9
-            return None, usage.ru_utime + usage.ru_stime
-        time.sleep(0.2)
-    process.returncode = os.waitstatus_to_exitcode(status)
-    return process.returncode, usage.ru_utime + usage.ru_stime
+    # Run a command in its own session and return its exit code and the processor seconds
+    # of it and every descendant; None as the code means it reached a limit. The limit is
+    # processor time, so that a loaded machine slows a run without ending it, with a
+    # wall-clock backstop.
+    wall = None if limit is None else max(WALL_BACKSTOP, 3 * limit)
+    code, seconds, reason = proc_limit.run(command, cwd, output, limit, wall, env)
+    if reason:
+        output.write("\nmutants: stopped by the %s\n" % reason)
+    return code, seconds
 
 
 def memory_free_gb():
@@ -868,10 +866,10 @@ def main():
     run_parser.add_argument("--rows", help="only these row ids, comma separated, ranges allowed (1-30)")
     run_parser.add_argument("--origin", choices=["drawn", "placed"], help="only rows drawn or placed by hand")
     run_parser.add_argument("--table", default=TABLE)
-    run_parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit per run in seconds")
-    run_parser.add_argument("--eqy-timeout", type=int, default=3600, help="wall-clock limit per equivalence proof")
+    run_parser.add_argument("--timeout", type=int, default=1800, help="processor-time limit per run in seconds")
+    run_parser.add_argument("--eqy-timeout", type=int, default=3600, help="processor-time limit per equivalence proof")
     run_parser.add_argument("--formal-timeout", type=int, default=1800,
-                            help="wall-clock limit per SymbiYosys proof named as a row's test")
+                            help="processor-time limit per SymbiYosys proof named as a row's test")
     run_parser.add_argument("--known", help="file of row ids that are known survivors, each with a reason")
     run_parser.add_argument("--jobs", type=int,
                             default=int(os.environ.get("PST_JOBS") or len(os.sched_getaffinity(0))),

@@ -9,7 +9,6 @@ reach_one reach
 ~reach: depth 8
 reach: mode cover
 reach: depth 24
-timeout 600
 
 [engines]
 smtbmc yices

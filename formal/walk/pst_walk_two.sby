@@ -6,7 +6,6 @@ bound_two bound
 [options]
 mode prove
 depth 8
-timeout 600
 
 [engines]
 smtbmc yices
