@@ -391,6 +391,22 @@ begin
   return false;
 end;
 
+-- Append a miss to the park queue. The window configurations leave its age
+-- undefined because only the park check counts it.
+procedure park_push(set: set_t; ctx: ctx_t; acc: acc_t; clear_age: boolean);
+var tail: park_count_t;
+begin
+  tail := park_count();
+  assert tail < NUM_PARK "park queue overflow";
+  park[tail].valid := true;
+  park[tail].set := set;
+  park[tail].ctx := ctx;
+  park[tail].acc := acc;
+  if clear_age then
+    park[tail].age := 0;
+  end;
+end;
+
 procedure park_pop();
 begin
   for i: park_index_t do
@@ -534,7 +550,6 @@ ruleset inv_in: inv_in_t; two: boolean; any_slot: boolean; victim: way_t do
       replay_ok: boolean;
       lookup_ok: boolean;
       served: boolean;
-      tail: park_count_t;
       reserved: boolean;
       probe_code: inv_in_t;
       installed: boolean;
@@ -611,12 +626,7 @@ ruleset inv_in: inv_in_t; two: boolean; any_slot: boolean; victim: way_t do
             end;
           end;
           if !served & !s3.replay then
-            tail := park_count();
-            assert tail < NUM_PARK "park queue overflow";
-            park[tail].valid := true;
-            park[tail].set := s3.set;
-            park[tail].ctx := s3.ctx;
-            park[tail].acc := s3.acc;
+            park_push(s3.set, s3.ctx, s3.acc, false);
           end;
         end;
         if s3.replay then
@@ -652,13 +662,7 @@ ruleset inv_in: inv_in_t; two: boolean; any_slot: boolean; victim: way_t do
             end;
           end;
           if !served & !s3.replay then
-            tail := park_count();
-            assert tail < NUM_PARK "park queue overflow";
-            park[tail].valid := true;
-            park[tail].set := s3.set;
-            park[tail].ctx := s3.ctx;
-            park[tail].acc := s3.acc;
-            park[tail].age := 0;
+            park_push(s3.set, s3.ctx, s3.acc, true);
           end;
         end;
         if s3.replay then
