@@ -193,14 +193,15 @@ Results
 -------
 
 The figures below were measured by ``make model`` with ``MODEL_THREADS=2`` on
-the current models, on a machine whose load average stayed between 9 and 14
-on eight cores, so the times are only a guide. Every one of the 34
-configurations gave its expected result. The whole run took 609 seconds and
-14.4 processor-minutes, of which the verifiers took 10.8 and generating and
-compiling them the rest. The window settings are ``WINDOW=1 ARB_RTL=1
-NUM_SETS=1 NUM_WAYS=2 LOOKUP_CTX=1 NUM_MSHRS=2``. A flawed configuration stops
-at its first counterexample, so its states are the part explored until then,
-and they vary from run to run with the interleaving of the two threads.
+this tree. Other work shared the eight cores, and the load average rose from 4
+at the start to between 10 and 15 for most of the run, so the times are only a
+guide. Every one of the 34 configurations gave its expected result. The whole
+run took 1,571 seconds and 28.2 processor-minutes, of which the verifiers took
+19.1 and generating and compiling them the rest. The window settings are
+``WINDOW=1 ARB_RTL=1 NUM_SETS=1 NUM_WAYS=2 LOOKUP_CTX=1 NUM_MSHRS=2``. A flawed
+configuration stops at its first counterexample, so its states are the part
+explored until then, and they vary from run to run with the interleaving of
+the two threads.
 
 .. list-table::
    :header-rows: 1
@@ -217,239 +218,239 @@ and they vary from run to run with the interleaving of the two threads.
      - no error
      - no error
      - 1,143,228
-     - 15
-     - 21
+     - 27
+     - 34
    * - ``shootdown_wide_stale``
      - shootdown.m, WIDE_STALE=1
      - no error
      - no error
      - 1,217,440
-     - 15
-     - 20
+     - 39
+     - 36
    * - ``shootdown_wrap``
      - shootdown.m, EPOCH_MOD=4 NUM_WALKERS=1 MAX_EDITS=1 MAX_BARE_INVS=2, no progress check
      - no error
      - no error
      - 2,315,734
-     - 11
-     - 21
+     - 43
+     - 39
    * - ``flaw_walker_epoch``
      - shootdown.m, WALKER_EPOCH_AT_FIRST=1
      - counterexample
      - found
-     - 259,173
-     - 1
+     - 143,703
+     - 2
      - 2
    * - ``flaw_hit_epoch``
      - shootdown.m, HIT_EPOCH_CURRENT=1
      - counterexample
      - found
-     - 39,113
+     - 34,745
      - 0
      - 0
    * - ``flaw_no_gate``
      - shootdown.m, EPOCH_MOD=4 NUM_WALKERS=1 MAX_EDITS=1 MAX_BARE_INVS=2 NO_OLD_FILL_GATE=1, no progress check
      - counterexample
      - found
-     - 553,626
-     - 3
-     - 4
+     - 641,474
+     - 7
+     - 8
    * - ``slice``
      - slice_pipe.m, no progress check
      - no error
      - no error
      - 1,108,890
-     - 21
-     - 41
+     - 75
+     - 85
    * - ``slice_progress``
      - slice_pipe.m, LOOKUP_CTX=1
      - no error
      - no error
      - 134,706
-     - 5
-     - 7
+     - 14
+     - 16
    * - ``slice_tables``
      - slice_pipe.m, NUM_SETS=1 NUM_FILTERS=2 NUM_MSHRS=2
      - no error
      - no error
      - 520,635
-     - 25
-     - 34
+     - 61
+     - 71
    * - ``slice_sweep_bound``
      - slice_pipe.m, NUM_SETS=1 RESERVE_PERIOD=8 SWEEP_BOUND=12, no progress check
      - no error
      - no error
      - 166,509
-     - 2
-     - 4
+     - 5
+     - 7
    * - ``slice_sweep_tight``
      - slice_pipe.m, NUM_SETS=1 RESERVE_PERIOD=8 SWEEP_BOUND=11, no progress check
      - counterexample
      - found
-     - 149,683
-     - 2
+     - 155,729
      - 4
+     - 7
    * - ``slice_sweep_in_flight``
      - slice_pipe.m, SWEEP_COUNTS_IN_FLIGHT=1, no progress check
      - no error
      - no error
      - 1,108,890
-     - 28
-     - 55
+     - 54
+     - 85
    * - ``slice_rtl``
      - slice_pipe.m, ARB_RTL=1, no progress check
      - no error
      - no error
      - 1,688,510
-     - 34
-     - 68
+     - 56
+     - 100
    * - ``slice_rtl_progress``
      - slice_pipe.m, ARB_RTL=1 LOOKUP_CTX=1
      - no error
      - no error
      - 199,458
-     - 10
-     - 13
+     - 19
+     - 22
    * - ``slice_rtl_tables``
      - slice_pipe.m, ARB_RTL=1 NUM_SETS=1 NUM_FILTERS=2 NUM_MSHRS=2
      - no error
      - no error
      - 937,275
-     - 47
-     - 65
+     - 110
+     - 124
    * - ``slice_rtl_sweep_bound``
      - slice_pipe.m, ARB_RTL=1 RESERVE_PERIOD=8 SWEEP_BOUND=11, no progress check
      - no error
      - no error
      - 2,215,315
-     - 27
-     - 52
+     - 75
+     - 103
    * - ``slice_rtl_sweep_tight``
      - slice_pipe.m, ARB_RTL=1 RESERVE_PERIOD=8 SWEEP_BOUND=10, no progress check
      - counterexample
      - found
-     - 363,556
-     - 4
-     - 7
+     - 509,555
+     - 14
+     - 18
    * - ``slice_park``
      - slice_pipe.m, PARK_CHECK=1 NUM_SETS=1 NUM_CTX=3 NUM_MSHRS=1 NUM_PARK=2 WALK_MAX=3 PARK_BOUND=11, no progress check
      - no error
      - no error
      - 29,512
-     - 0
-     - 0
+     - 1
+     - 1
    * - ``slice_park_tight``
      - slice_pipe.m, as slice_park with PARK_BOUND=10
      - counterexample
      - found
-     - 18,693
+     - 13,080
      - 0
      - 0
    * - ``flaw_park_no_reserve``
      - slice_pipe.m, as slice_park with PARK_BOUND=40 NO_RESERVE=1
      - counterexample
      - found
-     - 119,648
-     - 1
-     - 2
+     - 123,636
+     - 3
+     - 3
    * - ``slice_window``
      - slice_pipe.m, window settings, NUM_ACC=2 NUM_PARK=1
      - no error
      - no error
      - 357,285
-     - 19
-     - 27
+     - 47
+     - 41
    * - ``slice_window_park``
      - slice_pipe.m, window settings, NUM_PARK=2
      - no error
      - no error
      - 121,390
-     - 10
-     - 13
+     - 19
+     - 18
    * - ``slice_window_pages``
      - slice_pipe.m, window settings, LOOKUP_CTX=2 NUM_PARK=1
      - no error
      - no error
      - 557,103
-     - 48
-     - 67
+     - 103
+     - 106
    * - ``slice_window_faults``
      - slice_pipe.m, window settings, NUM_ACC=2 NUM_PARK=1 FAULTS=1, no progress check
      - no error
      - no error
      - 1,895,805
-     - 38
-     - 76
+     - 121
+     - 145
    * - ``slice_window_faults_progress``
      - slice_pipe.m, window settings, NUM_PARK=1 FAULTS=1
      - no error
      - no error
      - 313,934
-     - 16
-     - 22
+     - 39
+     - 40
    * - ``slice_window_short``
      - slice_pipe.m, window settings, NUM_ACC=2 NUM_PARK=1 WINDOW_AFTER_WRITE=1, no progress check
      - counterexample
      - found
-     - 112,253
-     - 1
-     - 3
+     - 85,980
+     - 4
+     - 5
    * - ``flaw_join_old_epoch``
      - slice_pipe.m, window settings, NUM_ACC=2 NUM_PARK=1 JOIN_OLD_EPOCH=1, no progress check
      - counterexample
      - found
-     - 15,482
-     - 0
-     - 0
+     - 12,522
+     - 1
+     - 1
    * - ``flaw_join_in_broadcast``
      - slice_pipe.m, window settings, NUM_ACC=2 NUM_PARK=1 JOIN_IN_BROADCAST=1, no progress check
      - counterexample
      - found
-     - 12,907
-     - 0
-     - 0
+     - 16,472
+     - 1
+     - 1
    * - ``flaw_window_no_park``
      - slice_pipe.m, window settings, NUM_ACC=2 NUM_PARK=1 NO_WINDOW_PARK=1, no progress check
      - counterexample
      - found
-     - 11,836
+     - 7,620
      - 0
      - 0
    * - ``flaw_second_writer``
      - slice_pipe.m, window settings, NUM_ACC=2 NUM_PARK=1 SECOND_WRITER=1, no progress check
      - counterexample
      - found
-     - 59,669
-     - 1
-     - 2
+     - 61,361
+     - 3
+     - 3
    * - ``flaw_valid_s1``
      - slice_pipe.m, VALID_READ_S1=1, no progress check
      - counterexample
      - found
-     - 105,896
-     - 2
-     - 3
+     - 106,548
+     - 5
+     - 5
    * - ``flaw_bulk_no_slot``
      - slice_pipe.m, BULK_NO_SLOT=1, no progress check
      - counterexample
      - found
-     - 157,237
-     - 2
-     - 4
+     - 145,703
+     - 6
+     - 7
    * - ``flaw_fill_check_early``
      - slice_pipe.m, FILL_CHECK_AT_ARRIVAL=1, no progress check
      - counterexample
      - found
-     - 172,172
-     - 4
-     - 7
+     - 164,029
+     - 9
+     - 9
    * - ``flaw_slot_lost``
      - slice_pipe.m, NUM_SETS=1 RESERVE_PERIOD=8 SWEEP_BOUND=12 RESERVED_SLOT_LOST=1, no progress check
      - counterexample
      - found
-     - 163,052
-     - 2
+     - 133,499
      - 4
+     - 6
 
 Before the window was added, ``slice_rtl`` checked progress at full size and
 ran past the limit of 300 seconds on a loaded machine. rumur proves the
@@ -463,8 +464,8 @@ safety alone, their progress is checked with lookups of one context, and the
 last-MSHR property is skipped when there is one MSHR.
 
 ``make model`` stays outside ``make ci``. The requirements place the model
-checks outside CI, and the whole set takes 14.4 processor-minutes on two
-threads, too long to add to every CI run.
+checks outside CI, and the whole set takes longer than the ten minutes that
+a CI run aims at.
 
 Decisions
 ---------
