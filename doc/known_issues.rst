@@ -63,7 +63,7 @@ machine. Each row below says which tree and which run its figure is from.
      - passed on an earlier tree's netlist, with the C++ compile run outside the script with the script's command; not rerun on this tree
      - ``make netlist-test`` (outside CI)
    * - protocol models
-     - 34 of 34 configurations give their expected result, 14.4 processor-minutes on two threads; ``slice_progress`` and ``slice_rtl_progress`` check progress with lookups of one context (models guide)
+     - on this tree, 34 of 34 configurations give their expected result, 28.2 processor-minutes (1,571 s) on two threads on a loaded machine; ``slice_progress`` and ``slice_rtl_progress`` check progress with lookups of one context (models guide)
      - ``make model`` (outside CI)
    * - seed sweeps of the top-level random and race tests
      - 1,103 runs on seeds from 3001 pass on this tree's RTL (test plan, Seed sweeps)
@@ -319,9 +319,10 @@ Verification
 - Progress of the two-set slice configurations is checked only with lookups
   of one context, because the full-size progress check runs in one thread
   and ran past the 300 s limit on a loaded machine.
-- ``make model`` stays outside CI. The whole set takes 14.4
-  processor-minutes on two threads, which would add about a sixth to the
-  processor time of the two-core CI run.
+- ``make model`` stays outside CI. The whole set took 14.4
+  processor-minutes on two threads on a quiet machine (28.2 on this tree
+  beside other work), which would add about a sixth to the processor time
+  of the two-core CI run.
 - ``axi_port_stall`` reaches a read taken in its cancel cycle only on some
   seeds (4 of seeds 4 to 9), and the memory-port unit testbench's coverage of
   retry exhaustion and write errors also depends on the seed.
