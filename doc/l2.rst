@@ -563,41 +563,48 @@ the MSHRs store and return the other bits without deciding on them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 52 20 16
+   :widths: 12 44 20 12 12
 
    * - Task
      - Property
      - Engine
+     - Wall time
      - Processor time
    * - ``own``
      - One open MSHR per key, no waiter on a free MSHR and one walk at a
        time per MSHR
      - abc pdr, unbounded
-     - 11 s
+     - 6 s
+     - 4 s
    * - ``once``
      - Every request is answered once and is held in exactly one place until
        then, and a parked request is kept whole
      - k-induction, depth 12
-     - 9 s
+     - 14 s
+     - 15 s
    * - ``page``
      - A waiter gets only its own page's result, and a fault reaches only the
        waiters of the walk's access type and privilege
      - k-induction, depth 6
-     - 10 s
+     - 8 s
+     - 8 s
    * - ``bound``
      - The MSHR answer bound below
-     - abc pdr, unbounded
-     - 65 s
+     - k-induction, depth 5, with abc pdr beside it
+     - 39 s
+     - 31 s
    * - ``bound_cover``
      - The longest walk phase, a second walk, a fault held for 6 cycles and
        a translation held for 11 cycles are reached under the assumptions of
        ``bound``
      - cover, depth 23
-     - 22 s
+     - 44 s
+     - 39 s
    * - ``cover``
      - A fault forwarded to the tracked request, and a replay that hits
      - cover, depth 20
-     - 24 s
+     - 10 s
+     - 8 s
 
 The ``bound`` task proves the MSHR life ``M`` of the specification's Answer
 time section for the harness's own walker and return port. The walker takes
@@ -636,8 +643,10 @@ Without a depth bound, ``bound`` proves that an MSHR holds a fault or an
 error for at most ``F + 3`` (7) cycles and a translation for at most
 ``F + 3 * NUM_MSHRS + 3`` (13) cycles, walks at most ``K`` times, stays busy
 for at most ``M`` cycles, and forwards every miss that merges or allocates at
-S3 within ``M`` (37) cycles of its S3 cycle. The limits are proved as one property
-together with the invariants that make them inductive:
+S3 within ``M`` (37) cycles of its S3 cycle. The limits are proved by
+k-induction together with invariants that make them inductive at depth 5.
+Each invariant is an assertion of the task, so it is proved by the same
+induction:
 
 * Every wait counter of the environment stays within its limit and is zero
   while nothing is offered, and a walk is outstanding exactly while its MSHR
@@ -648,10 +657,26 @@ together with the invariants that make them inductive:
   and nothing to write, and an MSHR that holds a fault still has a waiter of
   that kind or forwarded one in the last cycle.
 * From its second walk on, an MSHR is closed to merges and its waiters are of
-  the walk's kind, at most one of them while it walks.
+  the walk's kind, at most one of them while it walks, and all of them are
+  eligible once the result is held.
 * The time since an MSHR was allocated is at most the sum of its finished
   phases and the phase it is in, and no waiter has waited longer than its
   MSHR has been allocated.
+* An MSHR waits at most 2 cycles of its walk phase for the walk request
+  register, and the walker takes the request by walk phase 4.
+* A fill waits until result phase 5 (``3 * NUM_MSHRS - 1``) at most and is
+  offered in every cycle after the first, except the cycle after a fill
+  grant. A fill that still waits in result phase 3 was passed by the fill of
+  the other MSHR. After such a late grant, the other MSHR can start a new
+  walk phase no earlier than 2 cycles, and a new result phase no earlier
+  than 5 cycles, after the grant.
+* A waiter becomes eligible at its S3 cycle or at the MSHR's result,
+  whichever is later. It joins a translation no later than 3 cycles after
+  the fill grant, and it never joins a fault.
+* An eligible waiter is forwarded within ``F`` cycles. From its second cycle
+  a forward is offered. From its third cycle the offer is its own, and every
+  other eligible waiter became eligible at least 3 cycles after it. No two
+  waiters share an S3 cycle.
 
 This covers only the MSHRs' part of the answer time. The park wait and the
 slice's answer bound, which build on ``M``, are checked in simulation by
@@ -659,11 +684,20 @@ slice's answer bound, which build on ``M``, are checked in simulation by
 
 Run one task with ``sby -f pst_mshr.sby bound`` (or any other task) in
 ``formal/mshr``. ``make formal`` runs the tasks of the file in parallel. The
-times above are the processor times that SymbiYosys reported for the file
-run as ``make formal`` runs it, but with two tasks at a time, on a machine
-shared with other jobs. Over five runs of the same proof, the time of
-``bound`` varied from 65 to 166 seconds. A failed
-``abc pdr`` task ends as ERROR without a trace, because the witness
+times above were reported by SymbiYosys for the file run as ``make formal``
+runs it, but one task at a time with two processes
+(``sby -j 2 --sequential``), on a machine shared with other jobs (load
+average about 13 on 8 cores). In the same run conditions, ``bound`` took
+200 s wall and 184 s of processor time when it was proved by
+abc pdr alone.
+
+The base case of ``bound`` covers 5 cycles after reset, which ends before
+an MSHR can first be released. For this reason abc pdr runs beside the
+induction and turns a design that breaks a limit later into a failed task
+(a deliberate test bug that makes a finished MSHR without waiters walk
+again instead of leaving first breaks a limit in cycle 12).
+When the limits hold, the induction decides first and SymbiYosys stops pdr.
+A failed ``abc pdr`` task ends as ERROR without a trace, because the witness
 conversion stops, so run the same harness in ``bmc`` mode to see the trace.
 
 Limitations

@@ -13,6 +13,7 @@ once: depth 12
 page: mode prove
 page: depth 6
 bound: mode prove
+bound: depth 5
 bound_cover: mode cover
 bound_cover: depth 23
 cover: mode cover
@@ -22,6 +23,9 @@ cover: depth 20
 own: abc pdr
 once: smtbmc yices
 page: smtbmc yices
+bound: smtbmc yices
+# Keep pdr beside the induction for bugs deeper than its base case, which
+# ends before an MSHR can first be released
 bound: abc pdr
 bound_cover: smtbmc boolector
 cover: smtbmc boolector

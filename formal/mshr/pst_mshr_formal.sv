@@ -556,6 +556,12 @@ module pst_mshr_formal (
   localparam ROUND = WALK_PHASE + FORWARD_ALL + 3;
   localparam MSHR_LIFE = WALK_LIMIT * ROUND + 3 * NUM_MSHRS + 3;
 
+  // Last result phase with a fill waiting, last walk phase before the walk
+  // request register takes the MSHR, and last one before the walker does
+  localparam FILL_PHASE = 3 * NUM_MSHRS - 1;
+  localparam QUEUE_PHASE = 2;
+  localparam SEND_PHASE = QUEUE_PHASE + READY_WAIT + 1;
+
   // Send no broadcast, because the bound counts no invalidation
   always @(*) assume (!bc_valid);
 
@@ -773,6 +779,144 @@ module pst_mshr_formal (
     end
   end
 
+  // Count each waiter's cycles since it became eligible
+  reg [2:0] elig_age_q[0:NUM_WAITERS-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (w = 0; w < NUM_WAITERS; w = w + 1) elig_age_q[w] <= 3'd0;
+    end else begin
+      for (w = 0; w < NUM_WAITERS; w = w + 1) begin
+        if (u_dut.wt_elig[w] && !(fwd_grant && u_dut.fwd_idx_q == w) && elig_age_q[w] != 3'd7)
+          elig_age_q[w] <= elig_age_q[w] + 3'd1;
+        else elig_age_q[w] <= 3'd0;
+      end
+    end
+  end
+
+  // Remember the result phase in which each MSHR's fill was granted
+  reg [3:0] grant_phase_q[0:NUM_MSHRS-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (m = 0; m < NUM_MSHRS; m = m + 1) grant_phase_q[m] <= 4'd0;
+    end else begin
+      for (m = 0; m < NUM_MSHRS; m = m + 1) begin
+        if (fill_grant && u_dut.fl_idx_q == m) grant_phase_q[m] <= result_phase_q[m];
+        else if (!u_dut.ms_valid_q[m] || u_dut.ms_walking[m]) grant_phase_q[m] <= 4'd0;
+      end
+    end
+  end
+
+  // Invariants that make the limits inductive at a small depth. They are
+  // written for two MSHRs and two waiters. A fill granted in result phase 3
+  // or later was passed by the other MSHR's fill, and that MSHR cannot
+  // bring a new eligible waiter before this one's late joiners are answered.
+  reg timing_ok;
+  reg fill_last;
+  reg late;
+  reg [3:0] late_phase;
+  integer other;
+
+  always @(*) begin
+    timing_ok = 1'b1;
+    fill_last = 1'b0;
+    for (m = 0; m < NUM_MSHRS; m = m + 1) begin
+      if (u_dut.ms_settle_q[m] == 2'd2) fill_last = 1'b1;
+    end
+
+    for (m = 0; m < NUM_MSHRS; m = m + 1) begin
+      other = 1 - m;
+
+      // Walk phase by the walk request register
+      if (u_dut.ms_valid_q[m] && u_dut.ms_state_q[m] == 2'd0 &&
+          !(u_dut.wq_busy_q && u_dut.wq_idx_q == m) && walk_phase_q[m] > QUEUE_PHASE)
+        timing_ok = 1'b0;
+      if (u_dut.ms_valid_q[m] && u_dut.ms_state_q[m] == 2'd0 && u_dut.wq_busy_q &&
+          u_dut.wq_idx_q == m && walk_phase_q[m] > QUEUE_PHASE + 1 + ready_wait_q)
+        timing_ok = 1'b0;
+      if (walk_pend_q[m] && walk_phase_q[m] > SEND_PHASE + walk_age_q[m]) timing_ok = 1'b0;
+
+      // Life longer than either phase, and results of the current epoch
+      if (u_dut.ms_valid_q[m] &&
+          (life_q[m] <= result_phase_q[m] || life_q[m] <= walk_phase_q[m]))
+        timing_ok = 1'b0;
+      if (u_dut.ms_valid_q[m] && u_dut.ms_state_q[m] == 2'd2 &&
+          u_dut.ms_rec_q[m][RREC_EPOCH_LSB+:EPOCH_W] != 0)
+        timing_ok = 1'b0;
+
+      // Fill and settle by the result phase
+      if (u_dut.ms_fill_q[m] && result_phase_q[m] > FILL_PHASE) timing_ok = 1'b0;
+      if (u_dut.ms_fill_q[m] && result_phase_q[m] != 0 && !u_dut.fl_valid_q && !fill_last)
+        timing_ok = 1'b0;
+      if (u_dut.ms_settle_q[m] != 0 &&
+          result_phase_q[m] != grant_phase_q[m] + 3 - u_dut.ms_settle_q[m])
+        timing_ok = 1'b0;
+      if (grant_phase_q[m] > FILL_PHASE || (u_dut.ms_fill_q[m] && grant_phase_q[m] != 0))
+        timing_ok = 1'b0;
+      if (u_dut.ms_valid_q[m] && !u_dut.ms_walking[m] && grant_phase_q[m] >= result_phase_q[m] &&
+          grant_phase_q[m] != 0)
+        timing_ok = 1'b0;
+
+      // Late fill, passed by the other MSHR's fill
+      if (u_dut.ms_fill_q[m] && result_phase_q[m] >= 3 &&
+          !(u_dut.ms_valid_q[other] && !u_dut.ms_walking[other] && !u_dut.ms_fill_q[other] &&
+            grant_phase_q[other] != 0 && result_phase_q[other] + 1 >= result_phase_q[m]))
+        timing_ok = 1'b0;
+
+      // Other MSHR after a late fill
+      late = u_dut.ms_valid_q[m] && !u_dut.ms_walking[m] && grant_phase_q[m] >= 3;
+      late_phase = result_phase_q[m] - grant_phase_q[m];
+      if (late && u_dut.ms_valid_q[other] &&
+          !(!u_dut.ms_walking[other] && result_phase_q[other] + 1 >= result_phase_q[m] &&
+            grant_phase_q[other] != 0 &&
+            result_phase_q[other] - grant_phase_q[other] >= late_phase + 2) &&
+          !(u_dut.ms_walking[other] && walk_phase_q[other] + 2 <= late_phase) &&
+          !(!u_dut.ms_walking[other] && result_phase_q[other] + 5 <= late_phase))
+        timing_ok = 1'b0;
+    end
+
+    // Offers of eligible work only
+    if (u_dut.fl_valid_q && result_phase_q[u_dut.fl_idx_q] == 0) timing_ok = 1'b0;
+    if (u_dut.fwd_valid_q && elig_age_q[u_dut.fwd_idx_q] == 0) timing_ok = 1'b0;
+
+    for (w = 0; w < NUM_WAITERS; w = w + 1) begin
+      // Eligible since the waiter's S3 cycle or the result, whichever is later
+      if (!u_dut.wt_elig[w] && elig_age_q[w] != 0) timing_ok = 1'b0;
+      if (u_dut.wt_elig[w] && elig_age_q[w] != wt_age_q[w] - 1 &&
+          elig_age_q[w] != result_phase_q[u_dut.wt_mshr_q[w]])
+        timing_ok = 1'b0;
+      if (u_dut.wt_elig[w] && (elig_age_q[w] > wt_age_q[w] - 1 ||
+                               elig_age_q[w] > result_phase_q[u_dut.wt_mshr_q[w]]))
+        timing_ok = 1'b0;
+      if (u_dut.wt_valid_q[w] && !u_dut.ms_walking[u_dut.wt_mshr_q[w]] &&
+          rounds_q[u_dut.wt_mshr_q[w]] >= WALK_LIMIT && !u_dut.wt_elig[w])
+        timing_ok = 1'b0;
+
+      // Joins only before a fault, and within the fill window of a translation
+      if (u_dut.wt_elig[w] &&
+          u_dut.ms_rec_q[u_dut.wt_mshr_q[w]][RREC_STATUS_LSB+:STATUS_W] != STATUS_OK &&
+          result_phase_q[u_dut.wt_mshr_q[w]] > elig_age_q[w])
+        timing_ok = 1'b0;
+      if (u_dut.wt_elig[w] && !u_dut.ms_fill_q[u_dut.wt_mshr_q[w]] &&
+          result_phase_q[u_dut.wt_mshr_q[w]] > elig_age_q[w] + grant_phase_q[u_dut.wt_mshr_q[w]] + 3)
+        timing_ok = 1'b0;
+
+      // Forward each waiter within two grants
+      if (u_dut.wt_elig[w] && elig_age_q[w] > FORWARD_ALL) timing_ok = 1'b0;
+      if (u_dut.wt_elig[w] && elig_age_q[w] != 0 && !u_dut.fwd_valid_q) timing_ok = 1'b0;
+      if (elig_age_q[w] >= 3 && u_dut.fwd_idx_q != w) timing_ok = 1'b0;
+      if (elig_age_q[w] == FORWARD_ALL && fwd_wait_q == 0) timing_ok = 1'b0;
+      if (elig_age_q[w] == 2 && u_dut.fwd_idx_q != w && fwd_wait_q == 0) timing_ok = 1'b0;
+      for (r = 0; r < NUM_WAITERS; r = r + 1) begin
+        if (r != w && u_dut.wt_valid_q[w] && u_dut.wt_valid_q[r] && wt_age_q[w] == wt_age_q[r])
+          timing_ok = 1'b0;
+        if (r != w && elig_age_q[w] >= 3 && u_dut.wt_elig[r] && elig_age_q[r] + 3 > elig_age_q[w])
+          timing_ok = 1'b0;
+      end
+    end
+  end
+
 `ifdef FORMAL_REACH
   // Reach the longest walk phase, a second walk, a long fault and a long
   // translation
@@ -810,6 +954,7 @@ module pst_mshr_formal (
   always @(posedge clk) begin
     if (rst_n && started) begin
       assert (phases_ok && answers_ok && helpers_ok);
+      assert (timing_ok);
     end
   end
 `endif
