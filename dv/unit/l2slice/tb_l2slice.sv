@@ -117,6 +117,8 @@ module tb_l2slice;
   bit [11:0] ctx_tagid[NUM_CTX];
   bit [35:0] ctx_root[NUM_CTX];
   bit [35:0] ctx_s2root[NUM_CTX];
+  bit [35:0] ctx_s2root_prev[NUM_CTX];
+  bit ctx_s2root_moved[NUM_CTX];
   bit [35:0] vpn_pool[NUM_VPN];
 
   bit [INVD_W-1:0] hist[$];
@@ -235,6 +237,7 @@ module tb_l2slice;
   bit [35:0] walk_vpn[int];
   bit [1:0] walk_acc[int];
   bit walk_user[int];
+  bit [35:0] walk_s2root[int];
   int walk_serial = 1;
   int last_answer = 0;
   int answered_at[int];
@@ -788,13 +791,17 @@ module tb_l2slice;
     w.serial = walk_serial++;
     w.due = cycle + walk_lat_min + ($urandom % (walk_lat_max - walk_lat_min + 1));
     if (w.ctx < 0) fail("walk request with an unknown context");
-    if (wreq[MREQ_CTX_LSB+CTX_S2ROOT_LSB+:PN_W] != ctx_s2root[w.ctx])
+    // Allow the root of a miss taken before the hypervisor moved the root
+    if (wreq[MREQ_CTX_LSB+CTX_S2ROOT_LSB+:PN_W] != ctx_s2root[w.ctx] &&
+        !(ctx_s2root_moved[w.ctx] &&
+          wreq[MREQ_CTX_LSB+CTX_S2ROOT_LSB+:PN_W] == ctx_s2root_prev[w.ctx]))
       fail("walk request lost the stage-2 root");
     walk_ctx[w.serial]  = w.ctx;
     walk_vpn[w.serial]  = w.vpn;
     walk_acc[w.serial]  = w.acc;
     walk_user[w.serial] = w.user;
     walk_q.push_back(w);
+    walk_s2root[w.serial] = wreq[MREQ_CTX_LSB+CTX_S2ROOT_LSB+:PN_W];
     n_walks++;
   endtask
 
@@ -2036,6 +2043,188 @@ module tb_l2slice;
     $display("PERF l2slice_global_store_rounds %0d", rounds);
   endtask
 
+  // Stored tag of a page: mode, VMID, tag ID, stage-1 root, global and VPN
+  function automatic bit [102:0] tag_of(int c, bit [35:0] vpn, bit [1:0] size, bit glob);
+    return {at_size(vpn, size), glob, ctx_root[c], ctx_tagid[c], ctx_vmid[c], ctx_mode[c]};
+  endfunction
+
+  // Count the valid ways of a page's size that hold its tag
+  function automatic int tag_copies(int c, bit [35:0] vpn, bit [1:0] size, bit glob,
+                                    output int set);
+    int n = 0;
+    int first_way = (size == SIZE_4K) ? 0 : (size == SIZE_2M) ? 6 : 7;
+    int last_way = (size == SIZE_4K) ? 5 : first_way;
+    bit [102:0] tag = tag_of(c, vpn, size, glob);
+    set = (size == SIZE_4K) ? int'(vpn[6:0]) : (size == SIZE_2M) ? int'(vpn[15:9]) :
+        int'(vpn[24:18]);
+    for (int w = first_way; w <= last_way; w++) begin
+      bit [149:0] e = ram_word(w, set);
+      if (entry_valid(w, set) && e[102:0] == tag) n++;
+    end
+    return n;
+  endfunction
+
+  // Pick a fresh, whole, non-global page of one size that a load passes
+  function automatic bit [35:0] sized_page(int c, bit [1:0] size);
+    int set;
+    for (int i = 0; i < 200000; i++) begin
+      bit [35:0] v = {$urandom, $urandom} & 36'hfffffffff;
+      map_t m = map_of(c, v);
+      if (!m.present || m.gsize != size || m.size != size || m.is_global) continue;
+      if (!perm_ok(m.perm, m.dirty, ACC_LOAD, 0, 1)) continue;
+      if (tag_copies(c, v, size, 0, set) != 0) continue;
+      return v;
+    end
+    return '0;
+  endfunction
+
+  // Two loads of one nested page whose misses differ only in the stage-2
+  // root, because the hypervisor moved the VM's root between them. The
+  // second is sent at every delay from the cycle after the first to well
+  // past the first fill. Both walks see the same tables, so both answers
+  // must equal the table, and the page must never be valid in two ways.
+  task automatic test_s2root_dup();
+    string size_name[3] = '{"4 KiB", "2 MiB", "1 GiB"};
+    bit [1:0] sizes[3] = '{SIZE_2M, SIZE_1G, SIZE_4K};
+    int c = 2;
+    bit [35:0] root_old = ctx_s2root[c];
+    bit [35:0] root_new = ctx_s2root[c] ^ 36'h40;
+    int rounds = 0;
+    p_error = 0;
+    p_ready = 100;
+    walk_lat_min = 1;
+    walk_lat_max = 1;
+    foreach (sizes[k]) begin
+      bit [1:0] size = sizes[k];
+      int n_before = 0;
+      int n_window = 0;
+      int n_after = 0;
+      int n_two_walks = 0;
+      string dup_delays = "";
+      for (int delay = 1; delay <= 30; delay++) begin
+        bit [35:0] v = sized_page(c, size);
+        int walks;
+        int first_serial;
+        int second_serial;
+        int first_sent;
+        int second_sent;
+        int result_at;
+        int fill_seen = -1;
+        int most = 0;
+        int most_at = -1;
+        int copies;
+        int set;
+        int start;
+        bit second_pushed;
+        if (v == 0) begin
+          fail($sformatf("no fresh %s page found", size_name[size]));
+          return;
+        end
+
+        // Send the first load with the old root and hold its walk
+        ctx_s2root[c] = root_old;
+        ctx_s2root_moved[c] = 0;
+        walks = n_walks;
+        first_serial = walk_serial;
+        walk_release = cycle + 1000;
+        push_req(1, 2, c, v, ACC_LOAD, 0);
+        start = cycle;
+        first_sent = -1;
+        second_pushed = 0;
+
+        // Watch the page's ways every cycle until both loads are answered.
+        // Move the root and send the second load after the delay.
+        while (dreq_q.size() != 0 || req_open[1][2] || req_open[3][3] || walk_q.size() != 0 ||
+               !second_pushed || cycle < first_sent + 40) begin
+          @(posedge clk);
+          copies = tag_copies(c, v, size, 0, set);
+          if (copies > 0 && fill_seen < 0) fill_seen = cycle;
+          if (copies > most) begin
+            most = copies;
+            most_at = cycle;
+          end
+          if (first_sent < 0 && req_open[1][2]) begin
+            first_sent   = req_sent_at[1][2];
+            walk_release = first_sent + 16;
+          end
+          if (first_sent >= 0 && !second_pushed && cycle >= first_sent + delay - 1) begin
+            ctx_s2root_prev[c] = root_old;
+            ctx_s2root[c] = root_new;
+            ctx_s2root_moved[c] = 1;
+            push_req(3, 3, c, v, ACC_LOAD, 0);
+            second_pushed = 1;
+          end
+          if (cycle - start > 3000) begin
+            fail("loads of the moved root not answered in 3000 cycles");
+            break;
+          end
+        end
+        repeat (4) @(posedge clk);
+        copies = tag_copies(c, v, size, 0, set);
+        second_sent = req_sent_at[3][3];
+        second_serial = dir_serial[3][3];
+        result_at = answered_at.exists(first_serial) ? answered_at[first_serial] : -1;
+        rounds++;
+
+        $display(
+            "[%0d] s2root_dup %s delay %0d: page %h set %0d, second load sent %0d cycles from the first result and %0d from the fill, %0d walks, serials %0d and %0d, at most %0d copies",
+            cycle, size_name[size], delay, v, set, second_sent - result_at,
+            second_sent - fill_seen, n_walks - walks, dir_serial[1][2], second_serial, most);
+
+        // Classify the send time against the first result and fill
+        if (result_at >= 0 && fill_seen >= 0) begin
+          if (second_sent < result_at) n_before++;
+          else if (second_sent <= fill_seen) n_window++;
+          else n_after++;
+        end
+        if (n_walks - walks == 2) n_two_walks++;
+
+        // Check the answers and the walks that made them
+        if (!dir_done[1][2] || dir_status[1][2] != STATUS_OK) fail("first load not answered");
+        if (!dir_done[3][3] || dir_status[3][3] != STATUS_OK) fail("second load not answered");
+        if (dir_serial[1][2] != first_serial) fail("first load not answered by its own walk");
+        if (walk_s2root.exists(first_serial) && walk_s2root[first_serial] != root_old)
+          fail("first walk did not carry the old stage-2 root");
+        if (second_serial != 0) begin
+          if (second_serial == first_serial)
+            fail("second load joined the MSHR of the old stage-2 root");
+          else if (walk_s2root[second_serial] != root_new)
+            fail("second walk did not carry the new stage-2 root");
+        end
+        if (n_walks - walks > 2) fail($sformatf("%0d walks for two loads", n_walks - walks));
+        if (fill_seen >= 0 && second_sent >= fill_seen + 2 && second_serial != 0)
+          fail("second load walked although the page was written before it was sent");
+
+        // One copy at the end, never two at any time
+        if (most > 1) begin
+          $display(
+              "[%0d] s2root_dup %s delay %0d: page %h held in %0d ways of set %0d at cycle %0d",
+              cycle, size_name[size], delay, v, most, set, most_at);
+          dup_delays = $sformatf("%s %0d", dup_delays, delay);
+        end else if (copies != 1) begin
+          fail($sformatf("%s page %h in %0d ways after both loads", size_name[size], v, copies));
+        end
+        walk_release = 0;
+      end
+
+      // Every part of the sweep must have been reached
+      $display(
+          "[%0d] s2root_dup %s: %0d loads sent before the first result, %0d up to the fill, %0d after it, %0d rounds with two walks",
+          cycle, size_name[size], n_before, n_window, n_after, n_two_walks);
+      if (n_before == 0 || n_window == 0 || n_after == 0)
+        fail($sformatf("%s sweep missed a part of the fill window", size_name[size]));
+      if (n_two_walks == 0) fail($sformatf("no %s round walked both roots", size_name[size]));
+      if (dup_delays != "")
+        fail($sformatf("%s page held in two ways at delays%s", size_name[size], dup_delays));
+    end
+    ctx_s2root[c] = root_old;
+    ctx_s2root_moved[c] = 0;
+    $display("PERF l2slice_s2root_dup_rounds %0d", rounds);
+    walk_lat_min = 4;
+    walk_lat_max = 40;
+    p_ready = 70;
+  endtask
+
   // Steady miss traffic with every MSHR busy. The waits must stay within
   // the specification's bound, computed from the longest walk seen.
   task automatic test_starve();
@@ -2139,7 +2328,7 @@ module tb_l2slice;
     if (test_name == "merge" || test_name == "align" || test_name == "scrub" ||
         test_name == "replace" || test_name == "count" || test_name == "window" ||
         test_name == "window_inv" || test_name == "fill_clear" ||
-        test_name == "global_store") begin
+        test_name == "global_store" || test_name == "s2root_dup") begin
       traffic_on = 0;
       inv_on = 0;
     end
@@ -2158,6 +2347,7 @@ module tb_l2slice;
       "window_inv": test_window_inv();
       "fill_clear": test_fill_clear();
       "global_store": test_global_store();
+      "s2root_dup": test_s2root_dup();
       "starve":  test_starve();
       "reset": begin
         for (int r = 0; r < 3; r++) begin
