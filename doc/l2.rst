@@ -217,13 +217,19 @@ result, so the walks it makes are bounded by the access types and privileges
 of the waiters it already holds.
 
 A miss that cannot join takes its own MSHR. That MSHR is marked no-fill when
-another valid MSHR of the same key that is not no-fill is walking, is in its
-fill window, or holds a fault or an error. An MSHR that holds a fault or an
-error counts until it is released, even when none of its waiters is left to
-walk for. A no-fill MSHR forwards its result to its waiters and writes
-nothing, so a page is written by one MSHR at a time and never held in two
-ways. The page may then stay unwritten, and the next miss of the page walks
-again.
+another valid MSHR of the same page tag that is not no-fill is walking, is in
+its fill window, or holds a fault or an error. The page tag is the key without
+the stage-2 root (mode, VMID, tag ID, stage-1 root and 4 KiB VPN), because
+a 4 KiB entry takes every field of its tag except the global bit from these.
+The page tag and the key are both compared at S3 with the MSHR registers. Two
+misses whose contexts differ only in the stage-2 root, as when the hypervisor
+moves a VM's stage-2 root between them, never merge or join. Each is answered
+by a walk with its own root, and at most one of the two MSHRs writes. An MSHR
+that holds a fault or an error counts until it is released, even when none of
+its waiters is left to walk for. A no-fill MSHR forwards its result to its
+waiters and writes nothing, so a page is written by one MSHR at a time and
+never held in two ways. The page may then stay unwritten, and the next miss of
+the page walks again.
 
 A miss that cannot merge and finds no MSHR free for it is parked at the tail
 of the park queue, which holds the full request. Only the head of the queue
@@ -706,7 +712,9 @@ Limitations
 A corrupt entry that is never read again stays until the scrub reaches it.
 Parity detects single-bit flips only. A miss that arrives after a fault or
 error of its page's MSHR walks again in its own MSHR, which does not write
-the array while the first may. Two MSHR keys that differ only in the
-stage-2 root have the same L2 tag, so both can be written. A global page
-filled from two contexts with different tag IDs is held in two ways with
-different tags, and a lookup that hits both uses the lower way.
+the array while the first may. A miss whose context differs from a writing
+MSHR's only in the stage-2 root also walks in its own MSHR, and its
+translation is not written, so the array keeps the one made with the older
+stage-2 root. A global page filled from two contexts with different tag IDs
+is held in two ways with different tags, and a lookup that hits both uses the
+lower way.

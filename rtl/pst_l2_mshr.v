@@ -185,15 +185,19 @@ module pst_l2_mshr (
   reg [MS_W-1:0] ms_free_idx;
   reg [MS_CNT_W-1:0] ms_free_cnt;
   reg [WT_W-1:0] wt_free_idx;
-  reg ms_key_any_writer;
+  reg ms_tag_any_writer;
   reg ms_key_wait;
 
   // A miss joins an open entry of its key, or one in its fill window whose
   // translation passes the miss's permission check. Joining in the window
-  // keeps a second walk from writing the page into another way.
+  // keeps a second walk from writing the page into another way. A new entry
+  // is no-fill while another entry of its L2 tag may still write. The tag
+  // leaves out the stage-2 root, so keys that differ only in that root would
+  // otherwise write the page twice.
   always @* begin : b_search
     integer m;
     integer w;
+    reg tag_eq;
     reg key_eq;
     reg key_allows;
 
@@ -202,16 +206,18 @@ module pst_l2_mshr (
     ms_free_any = 1'b0;
     ms_free_idx = {MS_W{1'b0}};
     ms_free_cnt = {MS_CNT_W{1'b0}};
-    ms_key_any_writer = 1'b0;
+    ms_tag_any_writer = 1'b0;
     ms_key_wait = 1'b0;
     for (m = NUM_MSHRS - 1; m >= 0; m = m - 1) begin
-      key_eq = ms_valid_q[m] && ms_ctx_q[m] == s3_ctx && ms_vpn_q[m] == s3_vpn;
+      tag_eq = ms_valid_q[m] && ms_vpn_q[m] == s3_vpn &&
+          ms_ctx_q[m][CTX_S2ROOT_LSB-1:0] == s3_ctx[CTX_S2ROOT_LSB-1:0];
+      key_eq = tag_eq && ms_ctx_q[m][CTX_S2ROOT_LSB+:PN_W] == s3_ctx[CTX_S2ROOT_LSB+:PN_W];
       key_allows = key_eq && ms_window[m] && rec_allows(ms_rec_q[m], s3_acc, s3_user);
       if ((key_eq && ms_open_q[m]) || (key_allows && ms_join_ok[m])) begin
         ms_match_any = 1'b1;
         ms_match_idx = m[MS_W-1:0];
       end
-      if (key_eq && ms_writer[m]) ms_key_any_writer = 1'b1;
+      if (tag_eq && ms_writer[m]) ms_tag_any_writer = 1'b1;
       if (key_allows && !ms_join_ok[m]) ms_key_wait = 1'b1;
       if (!ms_valid_q[m]) begin
         ms_free_any = 1'b1;
@@ -472,7 +478,7 @@ module pst_l2_mshr (
           ms_state_q[m]  <= MST_REQ;
           ms_fill_q[m]   <= 1'b0;
           ms_open_q[m]   <= 1'b1;
-          ms_nofill_q[m] <= ms_key_any_writer;
+          ms_nofill_q[m] <= ms_tag_any_writer;
         end else if (ms_valid_q[m]) begin
           case (ms_state_q[m])
             MST_REQ: begin
