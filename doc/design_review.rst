@@ -617,3 +617,20 @@ shown, and each was fixed after the RTL had landed in its first form.
      - ``l2slice_global_store`` (fails before the fix),
        ``top2_random_dupway_long`` (the build before the fix fails
        ``pst_l2_dupway_sva`` at time 34,075)
+   * - 47
+     - A guest load misses on a 4 KiB page with stage-2 root ``0x9002``, and
+       one cycle later a load of the same context and page misses with
+       stage-2 root ``0x9042`` because the hypervisor moved the VM's root.
+       The keys differ, so the second miss takes its own MSHR, which was
+       marked no-fill only against an MSHR of its own key. Both walks were
+       written with equal tags, since the stage-2 root is not in the tag,
+       and set 82 held the page in ways 0 and 1. A second miss from 15
+       cycles before the first result up to that result did the same.
+     - low
+     - The no-fill compare uses the key without the stage-2 root, which
+       gives every field of a 4 KiB tag except the global bit. Merges and
+       joins still need the whole key, so each miss is answered by a walk
+       with its own root and at most one of them is written.
+     - ``l2slice_s2root_dup`` (the second load from 1 to 30 cycles after the
+       first, for 4 KiB, 2 MiB and 1 GiB pages), which fails
+       ``pst_l2_dupway_sva`` before the fix
