@@ -634,3 +634,41 @@ shown, and each was fixed after the RTL had landed in its first form.
      - ``l2slice_s2root_dup`` (the second load from 1 to 30 cycles after the
        first, for 4 KiB, 2 MiB and 1 GiB pages), which fails
        ``pst_l2_dupway_sva`` before the fix
+   * - 48
+     - A load of VMID 5 walks with stage-2 root R1. The hypervisor commits R2
+       and issues ``INV_S2_VMID``, which restarts the walk from the root with
+       its R1 snapshot and completes. The restarted walk then writes the R1
+       page into the L2 and the L1, and a lookup with R2 accepted after
+       ``inv_done`` hits it. With no-fill on the L2 tag, a walk of the same
+       page with R2 is never written while the R1 walk may write, so the R1
+       entry is the one kept. The fault is older than row 47.
+     - medium
+     - Not fixed. The stage-2 root is in no tag, and the specification gives
+       no rule for a root change. The known-issues page lists it with two
+       fixes (the root in the tags, or a software rule on when to issue the
+       by-VMID).
+     - no test (listed in the known issues)
+   * - 49
+     - A miss with a new stage-2 root reaches S3 in the fill window of an
+       MSHR of its page with the old root. The interface specification said
+       that it joins and makes no walk, while the slice takes a no-fill MSHR
+       and walks.
+     - low
+     - The specification (Where requests meet) says that only a miss of the
+       same context, stage-2 root included, joins, and that a result is
+       written only when no walk of the same L2 tag can still write.
+     - ``l2slice_s2root_dup``
+   * - 50
+     - ``l2slice_s2root_dup`` maps the page alike under both roots, so a
+       second load answered by the first walk is seen only in the walk
+       requests, and the test has no fault, dropped-write, store or
+       three-root variant.
+     - low
+     - Not fixed. Listed in the known issues.
+     - no test (listed in the known issues)
+   * - 51
+     - The MSHR proofs tie the stage-2 root to zero and the slice model has
+       one key per page, so no proof or model has two keys of one L2 tag.
+     - low
+     - Not fixed. Listed in the known issues.
+     - no proof (listed in the known issues)

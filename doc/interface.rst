@@ -1375,13 +1375,14 @@ that completed before the request was accepted.
        outstanding. Each is answered within the bound of `Answer time`_.
    * - Miss to a page whose MSHR already has its first result
      - While the MSHR's translation waits to be written, and for two cycles
-       after, the miss is answered with that translation and makes no walk,
-       if the translation passes the miss's permission check and no
-       invalidation has reached the slice since the result. After such an
-       invalidation the miss waits for the write and then hits, or walks if
-       the invalidation covered the page. A miss that fails the permission
-       check takes its own walk, whose result is returned but written only
-       when no other walk of the page can still write.
+       after, a miss of the same context (stage-2 root included) is answered
+       with that translation and makes no walk, if the translation passes the
+       miss's permission check and no invalidation has reached the slice
+       since the result. After such an invalidation the miss waits for the
+       write and then hits, or walks if the invalidation covered the page. A
+       miss that fails the permission check, or that differs only in the
+       stage-2 root, takes its own walk, whose result is returned but written
+       only when no other walk of the same L2 tag can still write.
    * - Lookup and invalidation
      - A lookup accepted after the cycle of ``inv_done`` never gets a covered
        translation. One accepted earlier may get either.

@@ -216,10 +216,27 @@ Design
 - A miss in the fill window that fails the held translation's permission
   check (a store to a clean page, say) walks without writing, so a later
   store pays one more walk.
-- Two MSHR keys that differ only in the stage-2 root share an L2 tag and can
-  both be written, into two ways. No test builds such keys, and
-  ``pst_l2_dupway_sva`` would fire on that state, so the L2 guide's
-  Limitations and the checker disagree until one is changed.
+- The stage-2 root is in no TLB or walk-cache tag. A walk accepted before a
+  commit that moves a VM's stage-2 root, and restarted by the ``INV_S2_VMID``
+  that software issues after the commit, restarts with its old root and is
+  written after ``inv_done``, so later lookups with the new root can hit the
+  old root's translation. The specification gives no rule for a stage-2
+  root change, and no test builds the case (design review, row 48). Putting
+  the root into the tags, or a rule that software issues the by-VMID only
+  after every lookup accepted before the commit has been answered, would
+  close it.
+- An MSHR marked no-fill against another MSHR of its L2 tag opens no fill
+  window, so while that other MSHR can still write, misses of the no-fill
+  MSHR's own key walk again instead of joining. A fault, error or timeout
+  held under one stage-2 root keeps the page unwritten under the other root
+  for as long, and a no-fill result whose global bit or size differs from
+  the writer's is not written either.
+- ``l2slice_s2root_dup`` maps the page alike under both stage-2 roots, so
+  its check that the second load is not answered by the first walk looks at
+  the walk requests only, not at the answers. It has no fault, bus-error,
+  dropped-write, store or three-root variant, and the MSHR proofs tie the
+  stage-2 root to zero and the slice model has one key per page, so no
+  proof or model has two keys of one L2 tag.
 - A global page filled from two contexts with different tag IDs or stage-1
   roots sits in two ways with different tags, and the lower way wins. The
   duplicate-way checker compares whole tags and does not flag it.

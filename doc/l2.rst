@@ -506,6 +506,11 @@ and in the top-level testbench.
        two ways, then a store from the owner of the higher way hits both,
        fails the dirty rule on the lower one and walks: one copy with the
        store's tag afterwards, and the next store hits it
+   * - ``l2slice_s2root_dup``
+     - Two loads of one page that differ only in the stage-2 root, the
+       second sent 1 to 30 cycles after the first, for 4 KiB, 2 MiB and
+       1 GiB pages: each walk carries its own root, at most one valid way
+       holds the page at any time, and a load sent after the fill hits
    * - ``l2sys_random``, ``l2sys_light``, ``l2sys_layout_random``
      - The crossbar and every slice together with a behavioural walker,
        exactly one correct fill per miss, L2-hit fill latency

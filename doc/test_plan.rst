@@ -177,6 +177,10 @@ A feature whose row names no cover point is checked by its tests alone.
        makes no second walk
      - ``top2_l2_fill_window``
      -
+   * - Two misses of one page that differ only in the stage-2 root write it
+       into one way
+     - ``l2slice_s2root_dup``
+     -
    * - Crossbar hashing, credits and fill return
      - ``xbar_random``, ``xbar_light``, ``xbar_layout_random``,
        ``l2sys_random``, ``l2sys_light``, ``l2sys_layout_random``
