@@ -634,6 +634,30 @@ shown, and each was fixed after the RTL had landed in its first form.
      - ``l2slice_s2root_dup`` (the second load from 1 to 30 cycles after the
        first, for 4 KiB, 2 MiB and 1 GiB pages), which fails
        ``pst_l2_dupway_sva`` before the fix
+
+Review of the no-fill rule on the L2 tag
+----------------------------------------
+
+The no-fill rule on the L2 tag (row 47) was reviewed from the requirements
+and the changed architecture only, while its RTL was being written. The
+cases worked through were a second miss before the first result, in the fill
+window and after the write, a fault, a bus error and a timeout in the first
+MSHR, a load and a store, a result dropped at acceptance and at the write, a
+broadcast in the second miss's S3 cycle, three stage-2 roots, a no-fill MSHR
+whose writer is released, global and non-global results, 2 MiB and 1 GiB
+pages, park-queue replays, the clear of every matching way, parity errors,
+reset and the answer bound. Rows 48 to 51 could be shown. Row 48 is older
+than the rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
    * - 48
      - A load of VMID 5 walks with stage-2 root R1. The hypervisor commits R2
        and issues ``INV_S2_VMID``, which restarts the walk from the root with
