@@ -553,6 +553,60 @@ with the Verilator seed equal to ``+seed``:
 The full-size random tests, ``top2_random_d`` and the other tests of the
 default list were not swept.
 
+A second sweep ran the same RTL on seeds from 7001, which no earlier run had
+used, again with the Verilator seed equal to ``+seed``. Every run passed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 14 40
+
+   * - Test
+     - Seeds
+     - Runs
+     - Length
+   * - ``top2_random``
+     - 7001 to 7102
+     - 102
+     - 40,000 cycles, 6,289 to 21,785 answers per run
+   * - ``top2_race_global``, ``top2_l2_fill_window``
+     - 7001 to 7152
+     - 152 each
+     - the test's own length
+   * - ``top2_wc_inv_sweep``
+     - 7001 to 7008
+     - 8
+     - the test's own length
+   * - ``top_race_global``, ``top_sdn_mid_walk``, ``top_inv_storm``
+     - 7001 to 7048
+     - 48 each
+     - the test's own length
+   * - ``top_sdn_ctx_switch``
+     - 7001 to 7018
+     - 18
+     - the test's own length
+
+That is 576 runs. They were started in batches of one or two simulations at
+once, each batch in its own ``PST_TEST_DIR`` with links to the two
+testbenches already built, for example:
+
+.. code-block:: sh
+
+   PST_TEST_DIR=build/two3 PST_JOBS=1 PST_SWEEP_CYCLES=40000 \
+     scripts/seed_sweep.sh 100 7003 top2_random
+   PST_TEST_DIR=build/two2 PST_JOBS=1 \
+     scripts/seed_sweep.sh 150 7003 top2_race_global top2_l2_fill_window
+   PST_TEST_DIR=build/full2 PST_JOBS=1 \
+     scripts/seed_sweep.sh 45 7004 top_race_global top_sdn_mid_walk top_inv_storm
+
+The other batches gave ``COUNT FIRST_SEED`` as ``2 7001`` for the four
+two-core tests (with ``PST_SWEEP_CYCLES=40000``), ``3 7001`` for the four
+full-size tests, ``15 7004`` for ``top_sdn_ctx_switch`` and ``6 7003`` for
+``top2_wc_inv_sweep`` (with ``PST_JOBS=2``). The sweep
+again left out the full-size random tests, ``top2_random_b`` to
+``top2_random_d``, ``top_s2_ipa_table`` and ``top_s2_ipa_block``, and it ran
+``top2_wc_inv_sweep`` and ``top_sdn_ctx_switch`` on far fewer seeds than the
+other tests because their runs are the longest of the list.
+
 To look at a failing run, you can add ``+trace_from=N`` and ``+trace_to=M`` to
 its command line. The top-level scoreboard then prints every accepted lookup
 with its context, every response and every invalidation accepted or
