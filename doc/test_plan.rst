@@ -553,8 +553,9 @@ with the Verilator seed equal to ``+seed``:
 The full-size random tests, ``top2_random_d`` and the other tests of the
 default list were not swept.
 
-A second sweep ran the same RTL, before the no-fill rule on the L2 tag, on seeds from 7001, which no earlier run had
-used, again with the Verilator seed equal to ``+seed``. Every run passed:
+A second sweep ran the same RTL, before the no-fill rule on the L2 tag, on
+seeds from 7001, which no earlier run had used, again with the Verilator
+seed equal to ``+seed``. Every run passed:
 
 .. list-table::
    :header-rows: 1
