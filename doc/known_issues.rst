@@ -119,9 +119,11 @@ Timing, synthesis and layout
 - Unit timing is on unplaced netlists, without wire delay or buffering.
 - The ``walk`` layout (40,900 cells, routed clean) is of the RTL with the
   two-cycle walk-cache lookup. The walker's answer pipelines grew by one
-  stage with the three-cycle lookup, and that RTL has not been laid out.
-  Three earlier attempts were stopped in detailed routing, once for lack of
-  memory and twice for time.
+  stage with the three-cycle lookup, and that RTL has no finished layout.
+  Its run reached global routing with 40,991 cells and 230.7 ps of setup
+  slack at WC and was stopped in detailed routing to free the machine.
+  Three attempts on the earlier RTL were stopped in detailed routing, once
+  for lack of memory and twice for time.
 - ``l1tlb`` (the DTLB at 8 entries with both data ports) has no finished
   layout. Two attempts reached detailed routing with 60,178 cells. The
   first was stopped when the machine shut down, and the second after its

@@ -938,7 +938,11 @@ routing at 12.2 GB peak. It is of the RTL with the two-cycle walk-cache
 lookup, before the walker's answer pipelines (``PWC_LAT`` deep) grew by one
 stage, and before the per-walk clears moved into one task (proved
 equivalent). Three earlier attempts were stopped in detailed routing, once
-for lack of memory and twice for time.
+for lack of memory and twice for time. A run on the current walker RTL
+(three-cycle walk-cache lookup and clear task) reached global routing with
+40,991 cells, 5,330.0 um2 and 230.7 ps of setup slack at WC, and was stopped
+at 90 % of its first detailed-routing iteration (4,896 violations, 10.7 GB)
+after 125 minutes beside other builds, to free the machine for a CI run.
 
 The other units have no finished layout:
 
