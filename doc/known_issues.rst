@@ -8,13 +8,15 @@ feature and known weakness, with its reason.
 Check results
 -------------
 
-The two-core time of ``.ci/run`` was last measured on an earlier tree,
-before the three-cycle walk-cache lookup, the walker's clear task, the L2 hit
-check's shared permission function, the clear of every matching L2 way, the
-rewritten walker and MSHR proofs and four new tests. Two runs on this tree,
-held to two cores, were stopped, because layouts and a synthesis on the
-other six cores made every target two to three times slower than on a quiet
-machine. Each row below says which tree and which run its figure is from.
+The rows marked "this tree" come from one ``.ci/run`` of a clean clone of
+this tree with ``PST_JOBS=4`` on the eight-core machine (all six targets
+pass, 2,983 s wall, 222.8 processor-minutes), during whose first 25 minutes
+a layout also ran. The two-core time of ``.ci/run`` was last measured on an
+earlier tree, before the three-cycle walk-cache lookup, the walker's clear
+task, the L2 hit check's shared permission function, the clear of every
+matching L2 way, the rewritten walker and MSHR proofs, the processor-time
+limits and five new tests. Each row below says which tree and which run its
+figure is from.
 
 .. list-table::
    :header-rows: 1
@@ -24,37 +26,37 @@ machine. Each row below says which tree and which run its figure is from.
      - result
      - command
    * - lint, both builds
-     - clean (waivers with reasons), on this tree in the stopped two-core run
+     - clean (waivers with reasons), on this tree
      - ``make lint``
    * - tests
-     - on this tree: 172 tests, 171 pass and ``top2_random_dupway`` fails as listed in ``dv/known_failures.txt``, in one ``make test`` run with ``PST_JOBS=2`` and coverage off
+     - on this tree: 173 tests, 172 pass and ``top2_random_dupway`` fails as listed in ``dv/known_failures.txt``
      - ``make test``
    * - elaboration, both builds
-     - no latch, loop, undriven or multiply driven net; 198 registers without asynchronous reset, each waived with its reason in ``rtl/reset_waivers.txt``, none holding control state; on this tree in the stopped two-core run
+     - no latch, loop, undriven or multiply driven net; 198 registers without asynchronous reset, each waived with its reason in ``rtl/reset_waivers.txt``, none holding control state; on this tree
      - ``make elab``
    * - proofs
-     - on this tree, all seven proof files pass (803 s wall while a test run used two other cores): ``formal/sdn`` (shootdown, abc pdr), ``formal/nostale`` (no stale fill, abc pdr), ``formal/xbar`` (delivery, credits, fairness, return order and records, unbounded), ``formal/walk`` and ``formal/walk`` two-slice (no result without a request, at most one result and the answer bound, all unbounded by k-induction at a walk limit of 16) and ``formal/mshr`` (ownership, single answers, own page and MSHR answer bound, unbounded)
+     - on this tree, all seven proof files pass (1,129 s wall and 16.4 processor-minutes beside the other targets): ``formal/sdn`` (shootdown, abc pdr), ``formal/nostale`` (no stale fill, abc pdr), ``formal/xbar`` (delivery, credits, fairness, return order and records, unbounded), ``formal/walk`` and ``formal/walk`` two-slice (no result without a request, at most one result and the answer bound, all unbounded by k-induction at a walk limit of 16) and ``formal/mshr`` (ownership, single answers, own page and MSHR answer bound, unbounded)
      - ``make formal``
    * - line, branch and expression coverage of the RTL
-     - on the earlier tree: 99.7 % lines, 99.2 % branches, 98.6 % expressions (every file above 90 %; the least lines 98.8 % and branches 96.0 % in ``pst_l2slice.v``, the least expressions 94.9 % in ``pst_ras.v``), 65 of 65 cover points hit. Not measured on this tree
+     - on this tree: 99.7 % lines, 99.2 % branches, 98.6 % expressions (every file above 90 %; the least lines 98.8 % and branches 96.0 % in ``pst_l2slice.v``, the least expressions 94.9 % in ``pst_ras.v``), 65 of 65 cover points hit
      - ``make coverage``
    * - mutation table in CI, rows 1 to 30 and 68 to 76 (deliberate test bugs)
-     - on this tree in the stopped two-core run: 37 killed, row 16 proved equivalent by ``dv/eqy/row16.eqy`` and row 28 by ``dv/eqy/row28.sby``, none survived; rows 68 to 70 and 74 to 76 are killed by the walker and MSHR proofs
+     - on this tree: 37 killed, row 16 proved equivalent by ``dv/eqy/row16.eqy`` and row 28 by ``dv/eqy/row28.sby``, none survived; rows 68 to 70 and 74 to 76 are killed by the walker and MSHR proofs
      - ``make mutants``
    * - the placed mutation rows, 31 to 77
-     - ``scripts/mutants.py run --rows 31-77 --jobs 3`` (25.9 processor-minutes) on the tree before the clear of every matching L2 way: 44 killed, row 57 proved equivalent by ``dv/eqy/row57.eqy``, row 48 waived; the whole table has not been run as one ``make mutants-all``
+     - ``scripts/mutants.py run --rows 31-77 --jobs 3`` (25.9 processor-minutes) on the tree before the clear of every matching L2 way and the no-fill rule on the L2 tag: 44 killed, row 57 proved equivalent by ``dv/eqy/row57.eqy``, row 48 waived; the whole table has not been run as one ``make mutants-all``
      - ``make mutants-all`` (outside CI)
    * - CI wall time, two cores
      - on the earlier tree: 47.5 minutes (2,851 s) and 94.8 processor-minutes on ``taskset -c 0,1`` with ``nproc`` 2: test 2,847 s (43.5), formal 1,965 s (11.5), mutants 1,691 s (37.3), elab 793 s (1.8), lint 395 s (0.6), coverage 3 s (0.1), with other processes kept off those two cores. Not measured on this tree
      - ``.ci/run``
    * - slow-corner timing of the two-core build, unplaced
-     - 881,118 cells; setup met, worst slack 230.0 ps, no endpoint under the 222 ps margin; worst path between units 555.0 ps (on the RTL before the walker's clear task and the L2 hit check's shared permission function, both proved equivalent for every input a TLB sends, and before a failed L2 permission check cleared every matching way)
+     - 881,118 cells; setup met, worst slack 230.0 ps, no endpoint under the 222 ps margin; worst path between units 555.0 ps (on the RTL before the walker's clear task and the L2 hit check's shared permission function, both proved equivalent for every input a TLB sends, before a failed L2 permission check cleared every matching way, and before the no-fill rule on the L2 tag)
      - ``make synth`` (outside CI), see the synthesis guide, Two-core build
    * - slow-corner timing, unplaced, every unit at layout size
      - every unit met the 222 ps margin on earlier RTL; the least was ``pst_pwc`` with 226.7 ps. Not rerun on this tree
      - ``syn/synth.sh <unit>``, see the synthesis guide, Results
    * - layout, unit by unit at reduced sizes
-     - ``sdn``, ``axi``, ``csr``, ``xbar``, ``ras``, ``adupd``, ``pwc``, ``itlb`` and ``walk`` pass at both corners (README table; ``walk`` on RTL before the three-cycle walk-cache lookup); ``l1tlb`` did not finish detailed routing and ``l2slice`` has no layout
+     - ``sdn``, ``axi``, ``csr``, ``xbar``, ``ras``, ``adupd``, ``pwc``, ``itlb`` and ``walk`` pass at both corners (README table; ``walk`` on RTL before the three-cycle walk-cache lookup, and on this tree's walker it reached global routing with 230.7 ps setup slack at WC); ``l1tlb`` did not finish detailed routing and ``l2slice`` has no layout
      - ``syn/pnr.sh <unit>`` (``make pnr``)
    * - reset of the netlist from X in Icarus
      - passed on an earlier tree's two-core netlist (645,170 cells), 2,665 checks, and failed on a copy with one flop's reset removed; not rerun on this tree
@@ -66,7 +68,7 @@ machine. Each row below says which tree and which run its figure is from.
      - on this tree, 34 of 34 configurations give their expected result, 28.2 processor-minutes (1,571 s) on two threads on a loaded machine; ``slice_progress`` and ``slice_rtl_progress`` check progress with lookups of one context (models guide)
      - ``make model`` (outside CI)
    * - seed sweeps of the top-level random and race tests
-     - 1,103 runs on seeds from 3001 pass on this tree's RTL (test plan, Seed sweeps)
+     - 1,103 runs on seeds from 3001 and 576 runs on seeds from 7001 pass, on RTL before the no-fill rule on the L2 tag (test plan, Seed sweeps)
      - ``scripts/seed_sweep.sh`` (outside CI)
 
 Known issues
