@@ -275,7 +275,8 @@ Verification
   record.
 - Each proof file of ``make formal`` and each run of ``scripts/mutants.py``
   is limited by the processor time of all its processes (3,000 s per proof
-  file, 1,800 s per mutant run), with a wall-clock backstop of 5,400 s. An
+  file, 1,800 s per mutant run and 3,600 s per equivalence proof), with a
+  wall-clock backstop of 5,400 s (10,800 s for an equivalence proof). An
   earlier wall-clock limit of 1,200 s per proof file failed CI on an
   eight-core machine with every target side by side, where the MSHR answer
   bound (255 s on its own) did not finish, and the MSHR proof baselines of
