@@ -37,6 +37,10 @@ def run(command, cwd, output, cpu_limit, wall_limit, env=None):
     """
     process = subprocess.Popen(command, cwd=cwd, stdout=output, stderr=subprocess.STDOUT,
                                env=env, start_new_session=True)
+    if cpu_limit is None and wall_limit is None:
+        pid, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        return process.returncode, usage.ru_utime + usage.ru_stime, None
     start = time.monotonic()
     used = 0.0
     reason = None
