@@ -1,0 +1,2 @@
+rtl/pst_rr_arb.v
+dv/unit/arb/tb_rr_arb.sv
