@@ -332,8 +332,8 @@ been repeated.
      - met, no endpoint under 222 ps
 
 The slice row was taken before the fill-window join and the later slice
-changes, the last of which clears every matching way of a hit that fails
-its permission check. The crossbar row was taken before its request readies
+changes, the last of which is the no-fill rule on the L2 tag in
+``pst_l2_mshr``. The crossbar row was taken before its request readies
 were held low in reset. The walker row was taken before the unreachable
 control logic was removed, before the per-walk clears moved into one task
 and before the three-cycle walk-cache lookup. The last walk-cache row was
@@ -410,12 +410,12 @@ chain of selected partial sums over the event sources (from ``l1_count`` to
 ``ras_inc_s1``), and a counter clear (``csr_count_clear``) passed through the
 32-bit adder. Each source now adds its count or zero, which Yosys maps to one
 carry-save tree, and a clear selects the sum of the last two registered
-increments after the adder. The counter timing given in the RAS guide is
-unchanged. ``pst_ras`` now meets timing with 570.0 ps at two cores
-(``syn/synth.sh ras``) and 372.8 ps at eight cores and four slices, 24 event
-sources (11,501 cells, 532 flops, the command above with ``PST_BUILD=ras``,
-``WORK_HOME=build/syn/ras8`` and ``VERILOG_TOP_PARAMS=NUM_CORES 8
-NUM_SLICES 4``).
+increments after the adder. The counter timing given in Error reporting,
+section Counters, is unchanged. ``pst_ras`` now meets timing with 570.0 ps at
+two cores (``syn/synth.sh ras``) and 372.8 ps at eight cores and four slices,
+24 event sources (11,501 cells, 532 flops, the command above with
+``PST_BUILD=ras``, ``WORK_HOME=build/syn/ras8`` and
+``VERILOG_TOP_PARAMS=NUM_CORES 8 NUM_SLICES 4``).
 
 Two-core build
 ~~~~~~~~~~~~~~
@@ -424,11 +424,16 @@ Two-core build
 ``NUM_CORES=2``, ``NUM_SLICES=2``, ``NUM_WALKERS=8``) as one design, maps it
 to ASAP7 with the area script and times it unplaced at the slow corner. The
 figures below were measured on the RTL with the three-cycle walk-cache
-lookup (``PWC_LAT`` of 3). Three later changes were not synthesized: the
-per-walk clears of ``pst_walk_ctl`` in one task, the shared permission
-function in the L2 hit check of ``pst_l2_check``, and the clear of every
-matching way when an L2 hit fails its permission check in ``pst_l2slice``. Elaboration builds one module per kind of unit, so the
-two DTLBs, the two ITLBs and the two slices share their modules.
+lookup (``PWC_LAT`` of 3). Four later changes were not synthesized:
+
+* the per-walk clears of ``pst_walk_ctl`` in one task,
+* the shared permission function in the L2 hit check of ``pst_l2_check``,
+* the clear of every matching way when an L2 hit fails its permission check
+  in ``pst_l2slice``,
+* the no-fill rule on the L2 tag in ``pst_l2_mshr``.
+
+Elaboration builds one module per kind of unit, so the two DTLBs, the two
+ITLBs and the two slices share their modules.
 ``pst_sdn`` falls under the keep size and is flattened into ``pst_top``, so
 its logic counts as ``(top level)``.
 
@@ -639,8 +644,9 @@ Layout decision
 
 The layout build is laid out unit by unit at reduced sizes. Its larger
 units at their layout-build sizes map to 62,762 (ITLB) to 169,363 cells
-(walk caches) in the Results table, some of them on earlier RTL, and the whole build holds two DTLBs, two ITLBs, two slices and the
-walker besides the smaller units, so it is several hundred thousand cells.
+(walk caches) in the Results table, some of them on earlier RTL. The whole
+build holds two DTLBs, two ITLBs, two slices and the walker besides the
+smaller units, so it is several hundred thousand cells.
 On ASAP7 about 60,000 cells take 18 GB to route and about 30,000 cells route
 in an hour, and a machine of two cores takes two to three times as long. By
 these figures the walker alone would need more memory than the machine has,
@@ -681,16 +687,17 @@ The figures are those that chose the sizes, taken on the RTL of that time.
 The walker and slice figures come from ``syn/synth.sh <unit> reduced``. The
 ITLB, DTLB and walk-cache figures come from the flow's synthesis step alone,
 run as shown under Small units with ``VERILOG_TOP_PARAMS`` set to the
-parameters given and without the module sharing of ``syn/synth.sh``. The L1 cells sit mostly in the miss queue and the slots,
-which the entry count does not change (13,000 cells of slots and 10,000 of
-miss queue in the ITLB at 8 entries), and a second port doubles the slots.
-The DTLB is nevertheless laid out with both data ports, so it stays above
-the 40,000-cell guide. The slice stays above the
-40,000-cell guide even when reduced, because most of its cells are at its
-own level (32,351) and in its eight way checks, which the MSHR count does not
-change. With four 4 KiB ways, two replay slots and two filters it maps to
-41,135 cells, but only six ways have been built and tested, so that size is
-not used.
+parameters given and without the module sharing of ``syn/synth.sh``.
+
+The L1 cells sit mostly in the miss queue and the slots, which the entry count
+does not change (13,000 cells of slots and 10,000 of miss queue in the ITLB at
+8 entries), and a second port doubles the slots. The DTLB is nevertheless laid
+out with both data ports, so it stays above the 40,000-cell guide. The slice
+stays above the 40,000-cell guide even when reduced, because most of its cells
+are at its own level (32,351) and in its eight way checks, which the MSHR
+count does not change. With four 4 KiB ways, two replay slots and two filters
+it maps to 41,135 cells, but only six ways have been built and tested, so that
+size is not used.
 
 The reduced units keep the pipeline stages of the full-size units, but
 their compare and select trees are shallower, so a reduced layout that meets
@@ -705,9 +712,9 @@ the 25,700 bits of their records. The logic around them is the per-entry
 compare of the lookup key, the fill key and the broadcast descriptor, the
 write enables of the record flops, and the read multiplexer of the selected
 entries. The entries now have one key compare each, shared between
-invalidation, lookups and the duplicate check of fills as the walk-cache
-guide describes, so the separate duplicate compare and the descriptor's VMID,
-tag ID and IPA region compares are gone. The invalidation rules are
+invalidation, lookups and the duplicate check of fills as Walk caches, section
+Lookups, describes, so the separate duplicate compare and the descriptor's
+VMID, tag ID and IPA region compares are gone. The invalidation rules are
 unchanged. A lookup that meets a descriptor taking its structure answers a
 miss, and a fill that meets a lookup or such a descriptor is written without
 the duplicate check.
@@ -898,51 +905,61 @@ routing along the edges of the small units.
      - 0.8
      - passes: every net routed, no DRC or antenna violation
 
-``sdn`` took 21 minutes, ``axi`` 29 minutes and ``csr`` 42 minutes on a
-shared machine. ``xbar``, on the RTL with the crossbar's reset gate, took 66
-minutes (56 of them in detailed routing, 4.7 GB peak) while two larger units
-were placed and routed beside it. On the RTL before the reset gate its worst
-setup path ran from the miss-request input ``l1_mreq`` to the output
-``l1_mreq_ready`` through both port budgets.
+``sdn`` took 21 minutes and ``axi`` 29 minutes on a shared machine. Their
+worst hold paths at BC are ``sdn_slot_valid_q[1]`` (2.4 ps) and
+``axi_id_discard[12]`` (2.8 ps), and clock tree synthesis inserted 396 and
+385 hold buffers. Earlier ``sdn`` layouts, with the port delays taken from
+the ideal clock edge, failed hold at BC by 1.8 ps, and with a 20 ps hold
+margin stopped in clock tree synthesis at the resizer's buffer limit.
+
+``csr`` took 42 minutes. Its worst setup path is the APB decode from
+``apb_paddr`` to ``apb_pslverr``, which runs from input to output through
+both port budgets.
+
+``xbar``, on the RTL with the crossbar's reset gate, took 66 minutes (56 of
+them in detailed routing, 4.7 GB peak) while two larger units were placed
+and routed beside it. On the RTL before the reset gate its worst setup path
+ran from the miss-request input ``l1_mreq`` to the output ``l1_mreq_ready``
+through both port budgets.
+
 ``ras`` took 25 minutes. Its worst setup path runs from the event input
 ``slice_event`` to ``ras_inc_s1``, and its worst hold path at BC, with
-0.4 ps, from the input ``csr_count_clear`` to a counter flop, so routing took
-4.6 ps of the 5 ps hold margin there. ``pwc``, on the RTL with the filled bit and the three-cycle lookup, took
-101 minutes (73 of them in detailed routing, 9.2 GB peak) while the
-``l1tlb`` layout was synthesized and placed beside it. Its worst setup path
-at WC runs from the lookup input ``s1_lk_valid`` into an S1WC record,
-through the 600 ps input budget. An earlier layout, on the RTL before the
-filled bit and the three-cycle lookup, had 27,561 cells and 87.4 ps of
-setup slack at WC, with its worst path from the broadcast descriptor input
-``sdn_bc_desc``.
+0.4 ps, from the input ``csr_count_clear`` to a counter flop, so routing
+took 4.6 ps of the 5 ps hold margin there.
+
+``pwc``, on the RTL with the filled bit and the three-cycle lookup, took 101
+minutes (73 of them in detailed routing, 9.2 GB peak) while the ``l1tlb``
+layout was synthesized and placed beside it. Its worst setup path at WC
+runs from the lookup input ``s1_lk_valid`` into an S1WC record, through the
+600 ps input budget. An earlier layout, on the RTL before the filled bit and
+the three-cycle lookup, had 27,561 cells and 87.4 ps of setup slack at WC,
+with its worst path from the broadcast descriptor input ``sdn_bc_desc``.
+
 ``adupd`` took 32 minutes in its third run, the first on a machine not
 shared with a CI run. Its worst setup path runs from the input
 ``walk_stale`` to the output ``xwr_data`` through both port budgets, and its
 worst hold path at BC, with 0.3 ps, from the input ``walk_addr`` into the
-address register ``ad_addr``. The worst setup path of ``csr`` is the APB decode from
-``apb_paddr`` to ``apb_pslverr``, which runs from input to output through
-both port budgets. Their
-worst hold paths at BC are ``sdn_slot_valid_q[1]`` (2.4 ps) and
-``axi_id_discard[12]`` (2.8 ps). Clock tree synthesis inserted 396 and 385
-hold buffers. Earlier ``sdn`` layouts, with the port delays taken from the
-ideal clock edge, failed hold at BC by 1.8 ps, and with a 20 ps hold margin
-stopped in clock tree synthesis at the resizer's buffer limit.
+address register ``ad_addr``.
+
 ``itlb`` took 154 minutes, about an hour of it waiting for memory while
 other builds ran, and 63 minutes in detailed routing at 13.3 GB peak. Its
 worst setup path at WC runs from the fill input ``fill_mqid`` to the
 response register ``l1_rsp_va_q`` through the input budget, and its worst
 hold path at BC, with 1.8 ps, ends at an entry's valid flop ``l1_vld_q``.
-``walk`` took 107 minutes in its fourth attempt, the first with no other
-unit routing beside it for most of the time, 36 minutes of it in detailed
-routing at 12.2 GB peak. It is of the RTL with the two-cycle walk-cache
-lookup, before the walker's answer pipelines (``PWC_LAT`` deep) grew by one
-stage, and before the per-walk clears moved into one task (proved
-equivalent). Three earlier attempts were stopped in detailed routing, once
-for lack of memory and twice for time. A run on the current walker RTL
-(three-cycle walk-cache lookup and clear task) reached global routing with
-40,991 cells, 5,330.0 um2 and 230.7 ps of setup slack at WC, and was stopped
-at 90 % of its first detailed-routing iteration (4,896 violations, 10.7 GB)
-after 125 minutes beside other builds, to free the machine for a CI run.
+
+``walk`` took 107 minutes in its fourth attempt, the first with no other unit
+routing beside it for most of the time, 36 minutes of it in detailed routing
+at 12.2 GB peak. It is of the RTL with the two-cycle walk-cache lookup, before
+the walker's answer pipelines (``PWC_LAT`` deep) grew by one stage and before
+the per-walk clears moved into one task. A Yosys equivalence check of the old
+and new ``pst_walk_ctl``, at 8 and 2 walkers, was run when the clears moved,
+but no script or make target in the tree repeats it. Three earlier attempts
+were stopped in detailed routing, once for lack of memory and twice for time.
+A run on this tree's walker RTL (three-cycle walk-cache lookup and clear task)
+reached global routing with 40,991 cells, 5,330.0 um2 and 230.7 ps of setup
+slack at WC, and was stopped at 90 % of its first detailed-routing iteration
+(4,896 violations, 10.7 GB) after 125 minutes beside other builds, to free the
+machine for a CI run.
 
 The other units have no finished layout:
 
@@ -1033,9 +1050,9 @@ or one output bit inverted) for ``PST_NETLIST``.
        RTL (10 responses, 50 AXI reads, 16 AXI writes, worst lookup 1,014
        cycles). The Verilator step took about 8.4 minutes at 4.0 GB and wrote
        188 C++ files. The clang compile was run outside the script with the
-       command that ``syn/netlist.sh`` now runs, because the run of the
-       script was stopped in its earlier gcc form, so this is not one clean
-       run of the target. A copy with one PA bit of a lookup port inverted has no
+       command that ``syn/netlist.sh`` now runs, because the run of the script
+       was stopped in its earlier gcc form, so this is not one clean run of
+       the target. A copy with one PA bit of a lookup port inverted has no
        result, because its full compile did not fit in the time
    * - ``tb_reset.v`` in Icarus on the RTL
      - the RTL before the reset check
@@ -1058,11 +1075,12 @@ DTLB broadcast into the miss queue and the used bits (fixed)
 
 Slice return notice (fixed)
   ``l2_addr_s2`` to the ``ret_pre_dest`` and ``ret_pre_mqid`` outputs of
-  ``pst_l2slice``, 73.5 ps on the RTL before the S1 checks. The S2 compare and check (``g_check``) give
-  ``l2_hit_s2``, which selects between the hit and a forwarded walk result
-  for the notice, and ``pst_xbar`` arbitrates on the notice in the same
-  cycle. Select ``ret_pre_dest`` and ``ret_pre_mqid`` with ``l2_lk_s2``, which
-  is decoded straight from S2 flops, and let a forward fire only while S2 holds no lookup, so that only
+  ``pst_l2slice``, 73.5 ps on the RTL before the S1 checks. The S2 compare
+  and check (``g_check``) give ``l2_hit_s2``, which selects between the hit
+  and a forwarded walk result for the notice, and ``pst_xbar`` arbitrates on
+  the notice in the same cycle. Select ``ret_pre_dest`` and ``ret_pre_mqid``
+  with ``l2_lk_s2``, which is decoded straight from S2 flops, and let a
+  forward fire only while S2 holds no lookup, so that only
   ``ret_pre_valid`` waits for the compare.
 
 RAS error sums (fixed)
@@ -1108,8 +1126,10 @@ Known issues
 * Port delays are taken from one flop's clock pin, so skew between that flop
   and the others is left to the 50 ps uncertainty, and the neighbour's
   insertion delay is assumed equal to the unit's own.
-* The reduced slice (54,957 cells) is above the 40,000-cell guide, so its
-  layout may take several hours and most of the machine's memory.
+* The reduced slice mapped to 54,957 cells on the RTL of the layout
+  decision, before the fill-window join (see Layout decision). That is above
+  the 40,000-cell guide, so its layout may take several hours and most of the
+  machine's memory.
 * A DTLB at full size is 112,578 cells (see Results). In the first unit
   synthesis, on earlier RTL, it was 109,614 cells, 67,069 of them in
   ``pst_l1_array``. With eight DTLBs and eight ITLBs the full-size design is
