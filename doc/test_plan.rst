@@ -31,6 +31,11 @@ Testbenches
    * - ``dv/unit/l2slice``
      - ``tb_l2slice``, ``tb_l2sys``
      - One slice with a behavioral walker, and the crossbar with every slice
+   * - ``dv/unit/arb``
+     - ``tb_rr_arb``
+     - Round-robin arbiter ``pst_rr_arb`` at 16, 8, 5, 3, 2 and 1
+       requesters, every pick against the order given in Crossbar and L2
+       slices, section Misses
    * - ``dv/unit/walk``
      - ``tb_walk``
      - Walker with the walk caches, the update engine and the memory port
@@ -188,6 +193,11 @@ A feature whose row names no cover point is checked by its tests alone.
    * - L2 three-size probe, MSHRs, hit under miss, L2-hit fill latency
      - ``l2slice_random``, ``l2slice_random_seed2``, ``l2sys_*``,
        ``top_perf_l2``, ``top2_perf_l2``
+     -
+   * - Round-robin pick of ``pst_rr_arb`` (the MSHR walk requests, forwards
+       and fills), with the grant reported in the same cycle, a cycle late or
+       at any index, and reset in mid-traffic
+     - ``rr_arb_random``, ``rr_arb_random_seed2``, ``rr_arb_long``
      -
    * - Walk faults, every cause and stage, faulting walks write nothing
      - ``walk_faults``, ``top_faults``, ``top2_faults``
@@ -443,9 +453,9 @@ missing its L1 and hitting the L2 on 128 pages, walk fresh pages with 60-cycle
 memory, and run streams of INVLPGs from three cores (two in the two-core
 build) with random gaps, half of them after remapping a page that the ports
 use. Commands therefore arrive as batches end, while fills of the older epoch
-are still on their way, which is the case of ``c_old_fill_gate``. Every response is checked
-by the reference model, and the test fails when an INVLPG takes more than 48
-cycles.
+are still on their way, which is the case of ``c_old_fill_gate``. Every
+response is checked by the reference model, and the test fails when an INVLPG
+takes more than 48 cycles.
 
 L2 fill window
 --------------
@@ -526,8 +536,8 @@ failing run with its command line. For example,
 ``PST_TEST_DIR=/tmp/sweep PST_SWEEP_CYCLES=40000 scripts/seed_sweep.sh 10 1001``
 runs the randomized and race tests of its default list on seeds 1001 to 1010.
 
-The RTL of this tree passed 1,103 sweep runs on seeds from 3001, every one
-with the Verilator seed equal to ``+seed``:
+The RTL before the no-fill rule on the L2 tag passed 1,103 sweep runs on
+seeds from 3001, every one with the Verilator seed equal to ``+seed``:
 
 .. list-table::
    :header-rows: 1
@@ -551,11 +561,11 @@ with the Verilator seed equal to ``+seed``:
      - the test's own length
 
 The full-size random tests, ``top2_random_d`` and the other tests of the
-default list were not swept.
+default list were not swept. Neither sweep has been repeated on the RTL with
+the no-fill rule.
 
-A second sweep ran the same RTL, before the no-fill rule on the L2 tag, on
-seeds from 7001, which no earlier run had used, again with the Verilator
-seed equal to ``+seed``. Every run passed:
+A second sweep ran the same RTL on seeds from 7001, which no earlier run had
+used, again with the Verilator seed equal to ``+seed``. Every run passed:
 
 .. list-table::
    :header-rows: 1
@@ -668,13 +678,13 @@ Cover points
        after reset ends, which is the second rising edge of ``clk`` with
        ``rst_n`` high. The ready flops leave reset at the first one.
 
-Note that ``c_miss_merge`` and ``c_fill_epoch_drop`` are inferred from
-port traffic. ``c_miss_merge`` sees a lookup that joins a request already
-sent. Two lookups that miss on one page in the same cycle, as in the
-``top_merge_*`` tests, merge before any request leaves, and no cover point
-shows that case yet. A request that is re-sent after failing its check against a
-fill also carries the same page, so ``c_fill_epoch_drop`` additionally
-requires the fill to be older than the current epoch.
+Note that ``c_miss_merge`` and ``c_fill_epoch_drop`` are inferred from port
+traffic. ``c_miss_merge`` sees a lookup that joins a request already sent. Two
+lookups that miss on one page in the same cycle, as in the ``top_merge_*``
+tests, merge before any request leaves, and no cover point shows that case
+yet. A request that is re-sent after failing its check against a fill also
+carries the same page, so ``c_fill_epoch_drop`` additionally requires the fill
+to be older than the current epoch.
 
 Coverage measurement
 --------------------
@@ -739,9 +749,11 @@ The figures below come from a ``.ci/run`` of an earlier tree on eight cores,
 over its 161 tests, all of which passed. That run came before the
 unreachable walker control logic was removed, before the fill-window join
 and before the three-cycle walk-cache lookup, and the table has not been
-measured again file by file. This tree holds 171 tests, one of them a listed
-known failure. The totals and lowest files of the later two-core CI run are
-given in Known issues and check results, section Check results.
+measured again file by file. This tree holds more tests, one of them a
+listed known failure. The totals and lowest files of a later CI run on the
+RTL of this tree (eight cores, ``PST_JOBS=4``) are given in Known issues and
+check results, section Check results. The arbiter tests (``rr_arb_*``) were
+added after that run, and their coverage has not been measured.
 
 .. list-table::
    :header-rows: 1
@@ -865,7 +877,7 @@ Every file is above the 90% aim. The lowest expression figure is that of
 1,048,575 cycles, 8 need a read and an update answer for one context in one
 cycle, and 1 is reached only at eight walkers by a case the two-walker build
 cannot make. The other 6 lay in control logic that no input reaches, which
-was removed after this run (the design review, row 34). Known issues and
+was removed after this run (Design review, row 34). Known issues and
 check results, section Verification, lists 11 unhit points of the three
 kinds above.
 
@@ -941,15 +953,15 @@ Formal proofs
        (37) cycles and answers every miss it takes within ``M``, with a
        walker that takes a request within 2 cycles and answers within 2
      - ``formal/mshr`` (task bound), ``pst_l2_mshr_sva``
-     - unbounded (abc pdr)
+     - unbounded (k-induction, depth 5, with abc pdr beside it)
 
 The crossbar and MSHR proofs vary only a few bits of each key, ID and record
 (for example VPN bit 0 for the crossbar's slice choice, and one bit each of
 the VMID, the VPN, the source and the ID for the MSHRs), because the units move
 the other bits without deciding on them. The
 8-cycle return bound and the 13-cycle request bound are derived from the
-slice guide's rules, because the specification gives only the round-robin
-order.
+rules in Crossbar and L2 slices, section Crossbar, because the specification
+gives only the round-robin order.
 
 Mutation table
 --------------
@@ -982,15 +994,16 @@ SymbiYosys proof, written ``formal:<folder>/<file>.sby`` with an optional
 survive. An error, an undecided proof or a time-out is neither, and the run
 reports it as ``proof-error``, ``proof-unknown`` or ``timeout``. The witness
 converter of the installed SymbiYosys can stop with an error after an engine
-has found a counterexample, as it does after ``abc pdr`` fails row 76 in the
-``bound`` task of ``formal/mshr/pst_mshr.sby``. When the log shows that the
-engine failed the property, the script counts that verdict and says so in
-its output.
+has found a counterexample, as it did after ``abc pdr`` failed row 76 in the
+``bound`` task of ``formal/mshr/pst_mshr.sby`` while that task ran ``abc pdr``
+alone. When the log shows that the engine failed the property, the script
+counts that verdict and says so in its output.
 
 A row that survives gets a stronger test, a new test case, an equivalence
 proof under ``dv/eqy/`` (``row<id>.eqy`` for eqy, ``row<id>.sby`` for a
 SymbiYosys miter), or a waiver with its reason in
-``dv/mutants_survivors.txt``. At most two rows are waived.
+``dv/mutants_survivors.txt``. At most two rows may be waived, and none is
+waived now.
 
 .. list-table::
    :header-rows: 1
@@ -1013,7 +1026,11 @@ the processor seconds of every row and baseline, and prints the total.
 Placed rows
 ~~~~~~~~~~~
 
-The first check that failed is named for each killed row.
+The verdicts below are those of the run of rows 31 to 77 given under
+Processor time, on the tree before the clear of every matching L2 way and the
+no-fill rule on the L2 tag, except that row 48 was run again alone on this
+tree with its new test. The first check that failed is named for each killed
+row where it was recorded.
 
 .. list-table::
    :header-rows: 1
@@ -1055,8 +1072,10 @@ The first check that failed is named for each killed row.
        wrong fault record at cycle 13
    * - 38
      - ``pst_walk_ctl.v``
-     - ``walk_stale_timeout`` (new)
-     - Killed, a second result for an MSHR that no longer waits, at cycle 812. It survived ``walk_stale_ends_s1``, where no stale walk ends in an error
+     - ``walk_stale_timeout`` (written for this row)
+     - Killed, a second result for an MSHR that no longer waits, at cycle 812.
+       It survived ``walk_stale_ends_s1``, where no stale walk ends in an
+       error
    * - 39
      - ``pst_l1_missq.v``
      - ``l1tlb_dtlb_random``
@@ -1088,15 +1107,20 @@ The first check that failed is named for each killed row.
    * - 46
      - ``pst_sdn.v``
      - ``sdn_directed``
-     - Killed, ``a_done_bound`` of ``pst_sdn_sva`` (command older than 48 cycles)
+     - Killed, ``a_done_bound`` of ``pst_sdn_sva`` (command older than 48
+       cycles)
    * - 47
      - ``pst_sdn.v``
      - ``sdn_directed``
      - Killed, ``a_epoch_advance`` of ``pst_sdn_sva``
    * - 48
      - ``pst_rr_arb.v``
-     - ``l2slice_starve``
-     - Survived, waived in ``dv/mutants_survivors.txt``: the arbiter becomes fixed-priority, and no test checks the pick order
+     - ``rr_arb_random`` (written for this row)
+     - Killed by ``rr_arb_random`` in 8 processor-seconds, with its baseline
+       passing (``scripts/mutants.py run --rows 48 --jobs 1``). The row
+       makes the arbiter fixed-priority. It survived ``l2slice_starve``, its
+       test in the run of rows 31 to 77, and was waived until the arbiter
+       testbench was written
    * - 49
      - ``pst_rr_arb.v``
      - ``l2slice_random``
@@ -1119,8 +1143,9 @@ The first check that failed is named for each killed row.
      - Killed, ``a_ras_count`` of ``pst_l1tlb_sva``
    * - 54
      - ``pst_l2_check.v``
-     - ``l2slice_shared_root`` (new)
-     - Killed, wrong translation at cycle 294. It survived ``l2slice_random``, where every context has its own root
+     - ``l2slice_shared_root`` (written for this row)
+     - Killed, wrong translation at cycle 294. It survived ``l2slice_random``,
+       where every context has its own root
    * - 55
      - ``pst_l2_check.v``
      - ``l2slice_random``
@@ -1137,8 +1162,10 @@ The first check that failed is named for each killed row.
      - Survived, proved equivalent by ``dv/eqy/row57.eqy``
    * - 58
      - ``pst_walk_out.v``
-     - ``walk_batch_epoch`` (new)
-     - Killed, a result with the next epoch during a batch, at cycle 76. It survived ``walk_stale_global`` and ``walk_random_s1``, whose batches rarely span a result
+     - ``walk_batch_epoch`` (written for this row)
+     - Killed, a result with the next epoch during a batch, at cycle 76. It
+       survived ``walk_stale_global`` and ``walk_random_s1``, whose batches
+       rarely span a result
    * - 59
      - ``pst_walk_out.v``
      - ``walk_modes``
@@ -1177,16 +1204,16 @@ The first check that failed is named for each killed row.
      - Killed, a hit on a splintered entry at cycle 176
    * - 68
      - ``pst_walk_out.v``
-     - ``formal:walk/pst_walk.sby``
-     - Killed, ``bound_one`` (invariant ``a_walk_held`` at step 17, dropped result)
+     - ``formal:walk/pst_walk.sby:bound_one``
+     - Killed, invariant ``a_walk_held`` at step 17 (dropped result)
    * - 69
      - ``pst_walk_ctl.v``
-     - ``formal:walk/pst_walk.sby``
-     - Killed, ``once_one`` (``a_walk_once`` at step 24, duplicated result)
+     - ``formal:walk/pst_walk.sby:once_one``
+     - Killed, ``a_walk_once`` at step 24 (duplicated result)
    * - 70
      - ``pst_walk_ctl.v``
-     - ``formal:walk/pst_walk.sby``
-     - Killed, ``bound_one`` (invariant ``a_walk_late`` at step 52, result held forever)
+     - ``formal:walk/pst_walk.sby:bound_one``
+     - Killed, invariant ``a_walk_late`` at step 52 (result held forever)
    * - 71
      - ``pst_l2_mshr.v``
      - ``l2slice_starve``
@@ -1210,15 +1237,22 @@ The first check that failed is named for each killed row.
    * - 76
      - ``pst_l2_mshr.v``
      - ``formal:mshr/pst_mshr.sby:bound``
-     - Killed, abc pdr fails the bound at frame 15 (MSHR never requests its walk, answer held forever)
+     - Killed. In the run of rows 31 to 77, when the ``bound`` task ran
+       ``abc pdr`` alone, the engine failed the bound at frame 15 (the MSHR
+       never requests its walk and the answer is held forever). The task
+       now runs k-induction beside ``abc pdr``. The CI run of this tree's
+       RTL also kills the row, but which engine failed it there was not
+       recorded
    * - 77
      - ``pst_access.vh``
      - ``l2slice_random``
-     - Killed, a hit returned although the request fails its permission check (cycle 882)
+     - Killed, a hit returned although the request fails its permission check
+       (cycle 882)
 
 Rows 68 to 70 and 74 to 76 are the dropped, duplicated and held results
-that the walker and MSHR proofs must catch. A row that names a proof file
-without a task runs every task of the file and is killed if any fails.
+that the walker and MSHR proofs must catch, and each names the task that
+runs it. A test that names a proof file without a task runs every task of
+the file and is killed if any fails.
 
 Processor time
 ~~~~~~~~~~~~~~
@@ -1234,15 +1268,26 @@ row or baseline.
    * - Rows
      - Processor time
      - Command
-   * - 1 to 30, with 15 baselines and the proofs of rows 16 and 28
+   * - 1 to 30, with 15 baselines and the proofs of rows 16 and 28, on a
+       tree before the unreachable walker control logic was removed, before
+       the fill-window join and before the three-cycle walk-cache lookup
      - 25.4 minutes (rows 15.6, baselines 4.9, proofs 4.9)
      - ``scripts/mutants.py run --rows 1-30 --jobs 2``
-   * - 31 to 77, with 19 baselines and the proof of row 57
-     - 25.9 minutes (rows 17.6, baselines 7.4, proof 0.8): 44 killed, row 57 proved equivalent, row 48 survived (waived)
+   * - 31 to 77, with 19 baselines and the proof of row 57, on the tree
+       before the clear of every matching L2 way and the no-fill rule on
+       the L2 tag
+     - 25.9 minutes (rows 17.6, baselines 7.4, proof 0.8): 44 killed, row
+       57 proved equivalent, row 48 survived ``l2slice_starve`` (waived at
+       the time)
      - ``scripts/mutants.py run --rows 31-77 --jobs 3``
+   * - 48 with ``rr_arb_random``, on this tree
+     - 8 seconds for the row, which was killed. The baseline passed
+     - ``scripts/mutants.py run --rows 48 --jobs 1``
 
-The whole table therefore costs at most 51.3 processor-minutes, less where the
-two halves share a baseline (``make mutants-all`` was not timed as one run).
+By the first two runs the whole table costs at most 51.3 processor-minutes,
+less where the two halves share a baseline. That sum predates the move of
+row 48 to ``rr_arb_random``, and ``make mutants-all`` was not timed as one
+run.
 The placed rows cost 1 to 86 processor-seconds each, apart from the two
 walker rows of 101 and 141 seconds and row 57 (162 seconds with its proof).
 CI runs rows 1 to 30 and rows 68 to 76. In the run of rows 31 to 77 above,
@@ -1274,8 +1319,9 @@ The bound is loose. With the full build and ``WALK_TIMEOUT`` at 1,000,
 ``top_bound_stress`` printed ``T_L2`` as 170,724 cycles and the bound of a
 data lookup as 12,292,333 cycles on earlier RTL. A later run, still before
 the three-cycle walk-cache lookup, printed a data-lookup bound of
-12,299,893 cycles, and its ``T_L2`` was not recorded. The monitor
-therefore catches a lookup that is lost or starved, not one that is slow.
+12,299,893 cycles, and its ``T_L2`` was not recorded. Neither figure has
+been recorded from a run of this tree. The monitor therefore catches a
+lookup that is lost or starved, not one that is slow.
 
 .. list-table::
    :header-rows: 1
@@ -1327,12 +1373,12 @@ therefore catches a lookup that is lost or starved, not one that is slow.
      - Single-bit flips in chosen entries: several DTLB and ITLB entries of
        every core found by one hit per TLB in one cycle, several 4 KiB L2
        entries of one set found by one read, and nested TLB entries found by
-       four walks. ``COUNT0``, ``COUNT1`` and ``COUNT2`` must equal the
-       number of corrupt entries. The cycle in which an L1 hit's errors set
-       ``IRQ_STATUS`` is then measured on ``err_irq``, and one lookup per
-       core finds four corrupt DTLB entries on consecutive cycles while
-       ``COUNT0`` is cleared and read between them. The read and the final
-       value must follow the counting rule of the specification. The
+       four walks. ``COUNT0``, ``COUNT1`` and ``COUNT2`` must equal the number
+       of corrupt entries. The cycle in which an L1 hit's errors set
+       ``IRQ_STATUS`` is then measured on ``err_irq``, and one lookup per core
+       finds four corrupt DTLB entries on consecutive cycles while ``COUNT0``
+       is cleared and read between them. The read and the final value must
+       follow the counting rule of the specification (section RAS). The
        injector skips an entry whose parity already fails, because a flipped
        page bit can make a corrupt entry carry the page of a later flip, and a
        second flip in it would cancel in the parity.
