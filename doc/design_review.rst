@@ -6,9 +6,9 @@ Concrete cases were worked through it step by step, its budgets were
 recomputed, and only faults that could be shown with a failing case were
 reported. A second review of the revised architecture then looked at
 contexts, walk-cache coverage, the epoch protocol and walk restarts. Every
-finding below was fixed in the architecture as the architecture guide and
-the interface specification now describe it, except where the row gives a
-reason.
+finding below was fixed in the architecture as Penstemon-TLB architecture
+and Penstemon-TLB interface specification now describe it, except where the
+row gives a reason.
 
 The last column names the test or run that covers each finding. A row that
 says "test not yet landed" or "not yet run" has no result yet.
@@ -111,12 +111,12 @@ First review
      - ``top_perf_l2`` (port idle and hits every cycle),
        ``l1tlb_dtlb_directed``. ``syn/synth.sh l2slice``: the slice meets
        timing with 269.4 ps at the slow corner, on RTL before the
-       fill-window join (see the synthesis guide, Results), and with 489.6
-       ps in ``make synth`` of the two-core build, on the RTL with the
-       three-cycle walk-cache lookup (synthesis guide, Two-core build). The
-       return
-       notice path of 73.5 ps, under the 222 ps margin, was on the RTL
-       before the S1 checks and is fixed (synthesis guide, Timing findings)
+       fill-window join (Synthesis and layout, section Results), and with
+       489.6 ps in ``make synth`` of the two-core build, on the RTL with the
+       three-cycle walk-cache lookup (Synthesis and layout, section
+       Two-core build). The return notice path of 73.5 ps, under the 222 ps
+       margin, was on the RTL before the S1 checks and is fixed (Synthesis
+       and layout, section Timing findings)
    * - 10
      - Serial invalidations take about 12 cycles each, so when eight cores
        issue at once the eighth completes near cycle 96.
@@ -156,10 +156,11 @@ First review
        unit from one config and SDC is decided from the first synthesis.
      - ``syn/synth.sh`` per unit: in the first synthesis the DTLB alone was
        109,614 cells, the slice 67,175 and the walker 126,788, so the layout
-       runs unit by unit at reduced sizes (see the synthesis guide, Layout
-       decision). The current unit figures are in the synthesis guide,
-       Results. Nine units have a finished layout that passes at both
-       corners, the ``walk`` layout on earlier RTL, and ``l1tlb`` and ``l2slice`` have none (synthesis guide,
+       runs unit by unit at reduced sizes (Synthesis and layout, section
+       Layout decision). The current unit figures are in Synthesis and
+       layout, section Results. Nine units have a finished layout that
+       passes at both corners, the ``walk`` layout on earlier RTL, and
+       ``l1tlb`` and ``l2slice`` have none (Synthesis and layout, section
        Layout results).
 
 Second review
@@ -443,7 +444,7 @@ design.
        repository, so that proof cannot be repeated from it. On the current
        control, ``formal/walk`` asserts that at most one context is in
        ``S2LK`` and that a ``STEPPING`` context is the one the step engine
-       holds (the walker guide, Exactly-once proof).
+       holds (Walker, section Exactly-once proof).
    * - 35
      - A second miss for a page reaches slice S3 after its MSHR's walk
        result and up to two cycles after the fill is written (it read the set
@@ -541,48 +542,49 @@ shown, and each was fixed after the RTL had landed in its first form.
        fix). The hidden-hit, corrupt-entry, probe and sweep clears use the
        same mask but no test sets them against a fill.
    * - 40
-     - The slice guide and the change description gave different rules: the
-       guide opened the window only for a 4 KiB write and let a new MSHR fill
-       after a fault, while the RTL opens it for every whole translation and
-       marks that MSHR no-fill. A model written from the guide would predict
-       a different number of walks.
+     - Crossbar and L2 slices and the change description gave different
+       rules: the document opened the window only for a 4 KiB write and let
+       a new MSHR fill after a fault, while the RTL opens it for every whole
+       translation and marks that MSHR no-fill. A model written from the
+       document would predict a different number of walks.
      - low
-     - The slice guide states the rules as built.
+     - Crossbar and L2 slices, section Misses, states the rules as built.
      - ``l2slice_window``, ``l2slice_window_inv``
    * - 41
      - A lookup is issued in cycle ``t - 1`` and a descriptor that covers its
        selected entry is broadcast in ``t``. With the three-cycle lookup the
        lookup copies the entry in ``t`` and answers a miss, because the entry
-       was cleared at the end of its select cycle. The walk-cache guide and
-       the unit test's strict reference still expected a hit, because a
+       was cleared at the end of its select cycle. Walk caches and the unit
+       test's strict reference still expected a hit, because a
        descriptor was in effect only for lookups issued in ``t + 1`` or
        later. The same holds when the descriptor clears only the deeper of
        two hitting levels.
      - low
-     - The walk-cache guide and the unit contracts state the second stale
-       rule: a lookup answers a miss from a structure whose selected entry is
-       cleared or rewritten at the end of its select cycle. The reference
-       requires that miss when every deepest live entry is cleared and
-       accepts it when some are.
+     - Walk caches, section Lookups, and Unit interfaces, section Walk
+       caches, state the second stale rule: a lookup answers a miss from a
+       structure whose selected entry is cleared or rewritten at the end of
+       its select cycle. The reference requires that miss when every deepest
+       live entry is cleared and accepts it when some are.
      - ``pwc_s1``, ``pwc_s2``, ``pwc_long_s3`` (a descriptor from one cycle
        before to three cycles after a lookup, on all three structures and on
        an S1WC key at two levels; fails with the second stale rule removed)
    * - 42
-     - The walk-cache guide said that ``pst_pwc_sva`` checks every hit
+     - Walk caches said that ``pst_pwc_sva`` checks every hit
        against a lookup issued two cycles before. A lookup in cycle 200 with
        no lookup in 201 is answered in 203.
      - low
-     - The guide and the checker use ``PWC_LAT``, and the checker also
+     - Walk caches and the checker use ``PWC_LAT``, and the checker also
        requires every error event to follow a lookup ``PWC_LAT`` cycles
        earlier.
      - ``pwc_s1``, ``pwc_s2``, ``pwc_long_s3``
    * - 43
-     - The architecture, walk-cache and walker guides gave the two-cycle
-       latency, and the walker guide's expiry bound held for up to 18
+     - Penstemon-TLB architecture, Walk caches and Walker gave the
+       two-cycle latency, and the expiry bound in Walker held for up to 18
        contexts. With three cycles the bound ``9 * NUM_WALKERS + 3 * PWC_LAT
        + 8`` stays inside ``T_end`` for up to 15.
      - low
-     - The guides state three cycles and 15 contexts (``NUM_WALKERS`` is 8).
+     - The three documents now state three cycles and 15 contexts
+       (``NUM_WALKERS`` is 8).
      - document only
    * - 44
      - The walker figures (``walk_perf``, the proofs' cover depths and run
@@ -606,8 +608,8 @@ shown, and each was fixed after the RTL had landed in its first form.
    * - 46
      - Two host processes (tag IDs 1 and 2, one VMID) each walk a global page,
        so set 1 holds it in way 2 for tag ID 1 and in way 3 for tag ID 2, as
-       the slice guide allows. A store of tag ID 2 hits both, the lower way
-       fails the dirty rule and only that way is cleared. The store's walk
+       Crossbar and L2 slices allows. A store of tag ID 2 hits both, the lower
+       way fails the dirty rule and only that way is cleared. The store's walk
        then writes the page into way 2 with tag ID 2, beside way 3. Found by
        the top-level seed sweep (``top2_random``, seed 2007, 5,000 cycles).
      - low
