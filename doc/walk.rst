@@ -39,7 +39,7 @@ Ports
 -----
 
 The port list is fixed by the instance in ``pst_top``, and the timing of
-each interface is given in the unit-interface guide.
+each interface is given in Unit interfaces.
 
 .. list-table::
    :header-rows: 1
@@ -79,8 +79,8 @@ Formal wrapper
 
 Every property of the walk contract can be stated on the ports, so a formal
 wrapper needs no hierarchical name inside ``pst_walk``. The ports and their
-rules are those of the unit-interface guide. A wrapper must keep these
-assumptions about the environment:
+rules are those of Unit interfaces. A wrapper must keep these assumptions
+about the environment:
 
 - ``rd_rsp_valid`` names only a context whose read was taken on
   ``rd_valid`` and ``rd_ready`` and has been neither answered nor cancelled,
@@ -188,12 +188,13 @@ Invalidations
 
 Each broadcast descriptor marks stale every busy context for which
 ``pst_inv_stales_walk`` is true. The match is made in the cycle of the
-descriptor, and a context that would send its result or a fill in that
-cycle holds it back. The match is applied to the granted context after the
-result and fill selection, to keep the broadcast port off its paths, so in
-such a cycle no result or fill of that kind leaves at all. A stale context restarts from the root when it reaches its outcome or
-its next update, and a stale context in the fill phase drops its remaining
-fills. The ``stale`` output carries the flags to ``pst_adupd``.
+descriptor, and a context that would send its result or a fill in that cycle
+holds it back. The match is applied to the granted context after the result
+and fill selection, to keep the broadcast port off its paths, so in such a
+cycle no result or fill of that kind leaves at all. A stale context restarts
+from the root when it reaches its outcome or its next update, and a stale
+context in the fill phase drops its remaining fills. The ``stale`` output
+carries the flags to ``pst_adupd``.
 
 The walker takes the batch's epoch in the cycle after ``bc_last`` and pulses
 ``inv_ack`` in the same cycle. ``old_fill`` is high while a result or fill
@@ -375,8 +376,7 @@ specification. The harness
 two slices. The memory port and the update engine answer after any number of
 cycles or never, and the walk caches answer in their fixed ``PWC_LAT``
 cycles with free content. The harness takes ``PWC_LAT`` from
-``pst_defs.vh``. The other inputs keep the contracts of the unit-interface
-guide:
+``pst_defs.vh``. The other inputs keep the contracts of Unit interfaces:
 
 * The slice never reuses an MSHR ID that waits for its result.
 * The memory port answers only a read that it accepted and that was not
@@ -619,14 +619,14 @@ below were taken with the two-cycle lookup:
        ``rec_error || !w_stale``
      - ``bound_one``, ``a_walk_late`` at step 52
 
-In every case the induction step fails, which alone gives no verdict, and
-pdr gives the trace, in 21 to 83 seconds of processor time. The first
-assertion to break is often an invariant, because the bug shows in the
-walker's state before the allowance runs out. A walk held in ``DONE``
-passes the phase limit of ``a_walk_late`` at timer 47, 17 cycles before its
-answer bound of 64. The limit is ``WALK_TIMEOUT + 25 + 3 * PWC_LAT``, so it
-is timer 50 with ``PWC_LAT`` at 3. A result that never reaches the result
-register breaks ``a_walk_held`` in the cycle after its context lets the request go.
+In every case the induction step fails, which alone gives no verdict, and pdr
+gives the trace, in 21 to 83 seconds of processor time. The first assertion to
+break is often an invariant, because the bug shows in the walker's state
+before the allowance runs out. A walk held in ``DONE`` passes the phase limit
+of ``a_walk_late`` at timer 47, 17 cycles before its answer bound of 64. The
+limit is ``WALK_TIMEOUT + 25 + 3 * PWC_LAT``, so it is timer 50 with
+``PWC_LAT`` at 3. A result that never reaches the result register breaks
+``a_walk_held`` in the cycle after its context lets the request go.
 
 The checker ``pst_walk_once_sva`` states the same properties as concurrent
 assertions. It is bound to ``pst_walk`` in the walker testbench and in the
@@ -636,7 +636,7 @@ waited while the limit was 0 is not checked against the bound.
 
 The count in ``pst_walk_ctl`` runs on past the limit on purpose. If the
 limit is raised during a walk, the walk must still be measured from its
-start (see the section Walk timeout of the unit-interface guide), and a
+start (Penstemon-TLB interface specification, section Walk timeout), and a
 count held at the old limit would let the walk run longer.
 
 Results
@@ -705,7 +705,7 @@ walk``, two slices and eight contexts) gives the figures below at the slow
 corner. They were measured when the walk-cache lookup took two cycles. The
 third cycle adds eight flops to the walker's lookup pipelines. The
 walker's figures with the three-cycle lookup, before the per-walk clears
-moved into one task, are in the synthesis guide, Two-core build.
+moved into one task, are in Synthesis and layout, section Two-core build.
 
 .. list-table::
    :header-rows: 1
