@@ -126,22 +126,22 @@ Fills and replacement
 Each structure accepts one fill per cycle. A fill is kept when
 ``pst_epoch_accept`` is true for its epoch, the current epoch, whether the
 last batch held one descriptor, and whether that descriptor covers the fill
-(``pst_inv_covers_s1wc``, ``pst_inv_covers_s2wc`` or
-``pst_inv_covers_ntlb``). A fill that arrives in the same cycle as the first
-descriptor of a batch is judged against that batch, because the descriptor's
-clear lands on the same clock edge as the fill. The fill takes the lowest
-invalid entry, or when every entry is valid the lowest entry whose
-not-recently-used bit is clear. A fill, or a lookup that selects the entry
-(before its parity check), sets an entry's bit, and when every bit would be
-set, all bits except those of the current accesses are cleared. A fill is dropped when a valid entry that is not being cleared
-in the same cycle already holds its key (the same level and region, or the
-same page and size for the NTLB). Walkers that fill the same table pointer
+(``pst_inv_covers_s1wc``, ``pst_inv_covers_s2wc`` or ``pst_inv_covers_ntlb``).
+A fill that arrives in the same cycle as the first descriptor of a batch is
+judged against that batch, because the descriptor's clear lands on the same
+clock edge as the fill. The fill takes the lowest invalid entry, or when every
+entry is valid the lowest entry whose not-recently-used bit is clear. A fill,
+or a lookup that selects the entry (before its parity check), sets an entry's
+bit, and when every bit would be set, all bits except those of the current
+accesses are cleared. A fill is dropped when a valid entry that is not being
+cleared in the same cycle already holds its key (the same level and region, or
+the same page and size for the NTLB). Walkers that fill the same table pointer
 at the same time therefore leave one entry. The check needs the key compare,
-so it is made only in a cycle without a lookup on the fill's port (the
-stage-1 port for the S1WC, the stage-2 port for the S2WC and the NTLB) and
-without a descriptor that takes the structure. Otherwise the fill is written
-unchecked. A second entry with the same key costs only capacity, because a
-lookup selects one of them and each is invalidated by its own record.
+so it is made only in a cycle without a lookup on the fill's port (the stage-1
+port for the S1WC, the stage-2 port for the S2WC and the NTLB) and without a
+descriptor that takes the structure. Otherwise the fill is written unchecked.
+A second entry with the same key costs only capacity, because a lookup selects
+one of them and each is invalidated by its own record.
 
 Invalidation
 ------------
@@ -182,7 +182,7 @@ A descriptor meets the lookups in flight as follows:
 An answer from a cleared entry thus leaves at most one cycle after the
 clear. The walker marks stale, in cycle ``t``, every busy walk that can hit
 an entry the descriptor clears, so such an answer never ends in a fill or a
-result (see the Invalidations section of the walker guide).
+result (Walker, section Invalidations).
 
 The VMID and tag ID compares of the S1WC, and the VMID and region compares
 of the S2WC and the NTLB, are the lookup compares with the descriptor's
@@ -276,26 +276,26 @@ the next cycle, and hit at level 2 after that.
 Right after reset, the test writes a record whose parity bit agrees into two
 entries of each structure that were never filled, turns their valid bits on,
 and checks that a lookup of each record misses, raises the event and clears
-the entry. The parity phase fills records with far-apart keys, flips one stored bit or
-the parity bit of each, and checks that a lookup of the corrupted key misses,
-that the event arrives with the lookup page, and that the entry is cleared.
-It then invalidates records by VMID, turns their valid bits back on, and
-checks that each is caught the same way. Finally it corrupts four records of
-each structure, with the NTLB records at the IPAs of the S2WC records, and
-looks them up on four consecutive cycles, so that every lookup finds three
-errors. The errors reported must add up to exactly twelve, and at least four
-events must carry a count above 1.
+the entry. The parity phase fills records with far-apart keys, flips one
+stored bit or the parity bit of each, and checks that a lookup of the
+corrupted key misses, that the event arrives with the lookup page, and that
+the entry is cleared. It then invalidates records by VMID, turns their valid
+bits back on, and checks that each is caught the same way. Finally it corrupts
+four records of each structure, with the NTLB records at the IPAs of the S2WC
+records, and looks them up on four consecutive cycles, so that every lookup
+finds three errors. The errors reported must add up to exactly twelve, and at
+least four events must carry a count above 1.
 
 Two cases reset the block while a lookup of a corrupted entry is in flight,
-and no error event may follow either reset. After the single-bit injections
-of the parity phase, reset is pulsed between two clock edges while the copy
-of the entry waits for its check, so only the reset of ``pwc_selected_s2``
-keeps the check from running. Later, reset is asserted in mid-traffic for
-three cycles while the lookup is in its select cycle. That case alone would
-not show a missing reset of ``pwc_selected_s2``, because the flag reloads
-from the reset ``pwc_lk_valid_s1`` at the first clock edge in reset. The test fails unless enough hits of each structure,
-fills dropped by the epoch rule, fills dropped as duplicates and parity
-events occurred.
+and no error event may follow either reset. After the single-bit injections of
+the parity phase, reset is pulsed between two clock edges while the copy of
+the entry waits for its check, so only the reset of ``pwc_selected_s2`` keeps
+the check from running. Later, reset is asserted in mid-traffic for three
+cycles while the lookup is in its select cycle. That case alone would not show
+a missing reset of ``pwc_selected_s2``, because the flag reloads from the
+reset ``pwc_lk_valid_s1`` at the first clock edge in reset. The test fails
+unless enough hits of each structure, fills dropped by the epoch rule, fills
+dropped as duplicates and parity events occurred.
 
 .. list-table::
    :header-rows: 1
