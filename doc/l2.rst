@@ -66,12 +66,12 @@ probes all three sizes at once.
      - 1 GiB
      - VPN bits 24:18
 
-The parameter ``WAYS_4K`` sets the number of 4 KiB ways. Only its default of
-6 has been built and tested. Valid bits are flops, two per entry (``l2_valid_a_q`` and
-``l2_valid_b_q``). An entry is valid only when both are set, and a pair that
-disagrees is treated as a corrupt entry. Reset and a slice flush clear every
-pair in one cycle. The 4 KiB ways are replaced by tree PLRU after any invalid
-way of the set has been used.
+The parameter ``WAYS_4K`` sets the number of 4 KiB ways. Only its default of 6
+has been built and tested. Valid bits are flops, two per entry
+(``l2_valid_a_q`` and ``l2_valid_b_q``). An entry is valid only when both are
+set, and a pair that disagrees is treated as a corrupt entry. Reset and a
+slice flush clear every pair in one cycle. The 4 KiB ways are replaced by tree
+PLRU after any invalid way of the set has been used.
 
 An entry is a 150-bit word. The whole word is covered by one even parity bit,
 so every single-bit flip is detected.
@@ -256,11 +256,11 @@ behind the others.
      - First in, first out, full request kept
 
 The head enters S0 at the parked-miss priority when an MSHR is free, or when
-an MSHR of its key would take it as a waiter (found one cycle ahead). At S2 and S3
-it is an ordinary lookup. A hit returns, a merge takes a waiter and a miss
-allocates a free MSHR, and in each case the head leaves the queue. A hit that
-a filter, a probe or a permission check turns into a miss allocates like any
-miss. A head that entered for a merge and finds at S3 that the MSHR has
+an MSHR of its key would take it as a waiter (found one cycle ahead). At S2
+and S3 it is an ordinary lookup. A hit returns, a merge takes a waiter and a
+miss allocates a free MSHR, and in each case the head leaves the queue. A hit
+that a filter, a probe or a permission check turns into a miss allocates like
+any miss. A head that entered for a merge and finds at S3 that the MSHR has
 closed and none is free stays at the head and replays again.
 
 A new lookup is taken from the input queue only when a waiter is free for it
@@ -445,11 +445,12 @@ accept must equal the current table entry. Every fault must reach only
 requests of the walk's access type and privilege, and every walk result must
 reach only requests of its own key. The checkers ``pst_l2slice_sva`` and
 ``pst_xbar_sva`` are bound in both testbenches. ``pst_l2_dupway_sva`` keeps a
-copy of the 4 KiB tags from the RAM write port and, one cycle after each
-4 KiB write, compares the written way with the other valid 4 KiB ways of that
-set only. It fails when two valid ways hold the same tag (mode, VMID, tag
-ID, stage-1 root, global bit and VPN). It is bound in the slice testbenches
-and in the top-level testbench.
+copy of the 4 KiB tags from the RAM write port and, one cycle after each 4 KiB
+write, compares the written way with the other valid 4 KiB ways of that set
+only. It fails when two valid ways hold the same tag (mode, VMID, tag ID,
+stage-1 root, global bit and VPN). It is bound in the slice testbenches and in
+the top-level testbench. The round-robin arbiter ``pst_rr_arb`` is checked on
+its own in ``dv/unit/arb``.
 
 .. list-table::
    :header-rows: 1
@@ -468,8 +469,8 @@ and in the top-level testbench.
        after, and a walk result aligned from 2 cycles before to 7 after with a
        by-VA broadcast and with a slice flush while every filter is busy
    * - ``l2slice_sweep``
-     - A lookup offered every cycle with six back-to-back PCID flushes, every filter
-       retired within 1,024 cycles
+     - A lookup offered every cycle with six back-to-back PCID flushes, every
+       filter retired within 1,024 cycles
    * - ``l2slice_parity``
      - Flipped entries and valid bits found by the scrub, one event per set
        with a count equal to the corrupt entries of the set (three in one
@@ -520,6 +521,12 @@ and in the top-level testbench.
        mid-traffic, uncontended latency
    * - ``xbar_layout_random``, ``xbar_layout_reset``
      - The same with two cores and two slices
+   * - ``rr_arb_random``, ``rr_arb_random_seed2``, ``rr_arb_long``
+     - ``pst_rr_arb`` alone at 16, 8, 5, 3, 2 and 1 requesters: every pick
+       against the order given under Misses, with the grant reported in the
+       same cycle, a cycle late or at any index, no held requester passed by
+       more than ``N - 1`` grants while every grant is reported in its own
+       cycle, and a reset in mid-traffic
 
 .. list-table::
    :header-rows: 1
@@ -557,7 +564,8 @@ slice and MSHR changes came later:
 * the fill marks that keep an S2 clear off a newly written way,
 * parking a miss whose window a broadcast has closed,
 * the shared permission check in the MSHRs and in the hit check,
-* the clear of every matching way after a failed permission check.
+* the clear of every matching way after a failed permission check,
+* the no-fill rule on the L2 tag.
 
 On the RTL before the fill-window join the worst park wait
 was 216 cycles.
@@ -618,15 +626,15 @@ the MSHRs store and return the other bits without deciding on them.
      - 8 s
 
 The ``bound`` task proves the MSHR life ``M`` of the specification's Answer
-time section for the harness's own walker and return port. The walker takes
-a request within two cycles of ``wreq_valid`` and answers within two cycles
-of taking it. This stands for the walker's own answer bound, which is assumed
-here and checked for the walker by ``formal/walk``. A forward and a fill are granted within two cycles of their offer,
-S0 is busy for at most one cycle in a row, and no broadcast arrives, because
-the bound counts no invalidation. The task ties the IDs, the context bit, the
-epoch and the descriptor to zero, because the bound reads none of them, and
-two keys still differ in the VPN bit. With these values the terms of ``M``
-are as follows.
+time section for the harness's own walker and return port. The walker takes a
+request within two cycles of ``wreq_valid`` and answers within two cycles of
+taking it. This stands for the walker's own answer bound, which is assumed
+here and checked for the walker by ``formal/walk``. A forward and a fill are
+granted within two cycles of their offer, S0 is busy for at most one cycle in
+a row, and no broadcast arrives, because the bound counts no invalidation. The
+task ties the IDs, the context bit, the epoch and the descriptor to zero,
+because the bound reads none of them, and two keys still differ in the VPN
+bit. With these values the terms of ``M`` are as follows.
 
 .. list-table::
    :header-rows: 1
