@@ -472,7 +472,9 @@ Decisions
 
 The models needed the rules below. Each agrees with the architecture and with
 the contracts of *Unit interfaces* unless it says otherwise. The last column
-compares the rule with the RTL as it stood when the models were run.
+compares the rule with the RTL as it stood when the models were run. The only
+RTL change since then is the no-fill rule on the L2 tag, which the row on
+no-fill MSHRs describes.
 
 .. list-table::
    :header-rows: 1
@@ -553,6 +555,10 @@ compares the rule with the RTL as it stood when the models were run.
        own MSHR, and its write would put the page in a second way
        (``model_window_writer.txt``).
      - Matches *Crossbar and L2 slices*, section Misses, and ``pst_l2_mshr``.
+       The RTL now compares the page tag, which leaves out the stage-2 root,
+       where it compared the whole key when the models were run. A model
+       key is a set and a context with no stage-2 root, so the rule that
+       the models check is the same.
    * - The window stays open until two cycles after the fill's S0 cycle.
      - A lookup that read the set in the cycle before the fill reaches S3 two
        cycles after it. One cycle less lets it take an MSHR that writes the
