@@ -17,26 +17,33 @@ Penstemon-TLB documentation
    * - `Unit interfaces <internals.rst>`_
      - Contracts between the units inside ``pst_top``
    * - `L1 TLB <l1tlb.rst>`_
-     - L1 TLB
+     - The per-core ITLB and DTLB, their lookup pipeline, miss queue, fills,
+       shootdown and parity errors
    * - `Crossbar and L2 slices <l2.rst>`_
-     - Crossbar and L2 slices
+     - Miss routing and fill return, the shared L2 TLB slices with their
+       MSHRs and fill window, and the MSHR proofs
    * - `Walker <walk.rst>`_
-     - Walker
+     - Walk contexts, updates, results and fills, invalidation, the walk
+       timeout and the exactly-once proof
    * - `Walk caches <walkcache.rst>`_
-     - Walk caches
+     - Lookups, fills, invalidation and parity of the S1WC, S2WC and NTLB
    * - `Update engine and memory port <memport.rst>`_
-     - Update engine and AXI memory port
+     - A, D and AF update pairs, the AXI4 master and its cancel and reset
+       rules
    * - `Shootdown unit <shootdown.rst>`_
-     - Shootdown unit
+     - Invalidation batches and epochs, latency and the shootdown proofs
    * - `Register block <registers.rst>`_
-     - Register block
+     - APB timing, per-core contexts and the outputs to the other units
    * - `Error reporting <ras.rst>`_
-     - Error reporting
+     - Error sources, counters, the error interrupt and the error log
    * - `Protocol models <models.rst>`_
-     - Protocol models
+     - Murphi models of the shootdown protocol and the slice pipeline, their
+       results and what they leave out
    * - `Test plan <test_plan.rst>`_
-     - Test plan, cover points and coverage results
+     - Testbenches, features and their tests, cover points, coverage, proofs
+       and the mutation table
    * - `Synthesis and layout <synthesis.rst>`_
-     - Synthesis, timing and layout
+     - Builds and constraints, unit and two-core timing, the layout results
+       and the netlist checks
    * - `Known issues and check results <known_issues.rst>`_
      - Check results, CI time and known issues
