@@ -51,10 +51,10 @@ figure is from.
      - ``.ci/run``
    * - slow-corner timing of the two-core build, unplaced
      - 881,118 cells; setup met, worst slack 230.0 ps, no endpoint under the 222 ps margin; worst path between units 555.0 ps (on the RTL before the walker's clear task and the L2 hit check's shared permission function, both proved equivalent for every input a TLB sends, before a failed L2 permission check cleared every matching way, and before the no-fill rule on the L2 tag)
-     - ``make synth`` (outside CI), see the synthesis guide, Two-core build
+     - ``make synth`` (outside CI), see Synthesis and layout, section Two-core build
    * - slow-corner timing, unplaced, every unit at layout size
      - every unit met the 222 ps margin on earlier RTL; the least was ``pst_pwc`` with 226.7 ps. Not rerun on this tree
-     - ``syn/synth.sh <unit>``, see the synthesis guide, Results
+     - ``syn/synth.sh <unit>``, see Synthesis and layout, section Results
    * - layout, unit by unit at reduced sizes
      - ``sdn``, ``axi``, ``csr``, ``xbar``, ``ras``, ``adupd``, ``pwc``, ``itlb`` and ``walk`` pass at both corners (README table; ``walk`` on RTL before the three-cycle walk-cache lookup, and on this tree's walker it reached global routing with 230.7 ps setup slack at WC); ``l1tlb`` did not finish detailed routing and ``l2slice`` has no layout
      - ``syn/pnr.sh <unit>`` (``make pnr``)
@@ -65,7 +65,7 @@ figure is from.
      - passed on an earlier tree's netlist, with the C++ compile run outside the script with the script's command; not rerun on this tree
      - ``make netlist-test`` (outside CI)
    * - protocol models
-     - on this tree, 34 of 34 configurations give their expected result, 28.2 processor-minutes (1,571 s) on two threads on a loaded machine; ``slice_progress`` and ``slice_rtl_progress`` check progress with lookups of one context (models guide)
+     - on this tree, 34 of 34 configurations give their expected result, 28.2 processor-minutes (1,571 s) on two threads on a loaded machine; ``slice_progress`` and ``slice_rtl_progress`` check progress with lookups of one context (Protocol models)
      - ``make model`` (outside CI)
    * - seed sweeps of the top-level random and race tests
      - 1,103 runs on seeds from 3001 and 576 runs on seeds from 7001 pass, on RTL before the no-fill rule on the L2 tag (test plan, Seed sweeps)
@@ -102,14 +102,15 @@ Timing, synthesis and layout
   endpoint for each set of unit pins, so it can miss a crossing path where a
   worse path from a block port reaches the same endpoint through the same
   pins.
-- ``pst_pwc`` meets the 222 ps margin by 4.7 ps only (226.7 ps, ``syn/synth.sh
+- On RTL before the walk-cache filled bit and the three-cycle lookup,
+  ``pst_pwc`` met the 222 ps margin by 4.7 ps only (226.7 ps, ``syn/synth.sh
   pwc``), on the path from the broadcast descriptor into the NTLB records.
 - The walk caches were made smaller by 13 % of mapped cells (194,530 to
   169,363), not more, because the per-entry compares dominate.
 - Module sharing in ``syn/synth.sh`` relies on a slang option that the
   frontend marks experimental.
 - The full-size figures of ``pst_csr`` and ``pst_ras`` come from a flow command
-  given in the synthesis guide (Small units), not from a make target. The full-size
+  given in Synthesis and layout, section Small units, not from a make target. The full-size
   crossbar has not been timed, so the slice-to-crossbar notice budget is
   checked on the two-core, two-slice netlists.
 - The walker's worst path in ``syn/synth.sh walk`` (303.1 ps, on RTL before
@@ -117,7 +118,8 @@ Timing, synthesis and layout
   timeout arbiter, so its margin rests on the 600 ps port budgets on both
   sides.
 - The ITLB's slack moved between synthesis runs of nearly the same RTL
-  (428.8 ps and 504.6 ps). The cause was not investigated.
+  (504.6 ps in ``syn/synth.sh itlb``, 428.8 ps in an earlier run whose
+  command is not recorded). The cause was not investigated.
 - Unit timing is on unplaced netlists, without wire delay or buffering.
 - The ``walk`` layout (40,900 cells, routed clean) is of the RTL with the
   two-cycle walk-cache lookup. The walker's answer pipelines grew by one
@@ -188,15 +190,16 @@ Design
 - ``err_irq`` falls at the third clock edge after an ``IRQ_STATUS`` write that
   clears the last enabled class, one edge after an ``IRQ_ENABLE`` write would
   move it, because the clear reaches the status one cycle later. The
-  specification states this.
+  interface specification states this (section Registers).
 - A read already in the memory port's two-entry address queue is not
   withdrawn by the walk timeout. It holds an AXI ID until its late response,
-  as the specification states.
+  as the interface specification states (section Walk timeout).
 - A cold nested walk always makes all 24 reads, because stage-2 results reach
   the walk caches only in the fill phase.
 - Guest invalidations of one VMID and PCID every 150 cycles keep restarting
   cold nested walks, so lookups of that context make almost no progress. The
-  specification allows this, since each restart adds one walk time.
+  interface specification allows this (section Answer time), since each
+  restart adds one walk time.
 - Parked L2 misses replay one at a time, so a full park queue drains at one
   miss per four cycles.
 - A fill that is ready in a broadcast cycle leaves that S0 slot empty, so at
@@ -267,10 +270,12 @@ Verification
 - Coverage builds instrument ``rtl/`` only (``dv/coverage.vlt``), so lines of
   the checkers and testbenches are not measured. The checkers' cover points
   are kept.
-- ``top2_spec_timeout_restart`` depends on this walker's speed (about 180
-  cycles of margin each way), and ``top2_spec_ras_sdn`` bounds the error
+- ``top2_spec_timeout_restart`` depends on the walker's speed (about 180
+  cycles of margin each way, read from a run before the three-cycle
+  walk-cache lookup, with no command that prints it), and ``top2_spec_ras_sdn`` bounds the error
   counters only from above in its invalidation rounds, because the
-  specification lets the event be raised or not.
+  interface specification lets the event be raised or not (section Faults
+  and errors).
 - The crossbar and MSHR proofs vary only a few bits of each key, ID and
   record.
 - Each proof file of ``make formal`` and each run of ``scripts/mutants.py``
@@ -290,7 +295,8 @@ Verification
 - A failing ``abc pdr`` task of ``formal/mshr`` (``own`` or ``bound``) ends
   as ERROR without a trace or property name, because SymbiYosys's witness
   conversion stops. Run the harness in ``bmc`` mode to see which limit fails.
-- The expression points of ``rtl/pst_walk_ctl.v`` that no test reaches need a
+- In the coverage run before the walker's clear task, the expression points
+  of ``rtl/pst_walk_ctl.v`` that no test reached needed a
   walk of over 1,048,575 cycles (2 points), a read and an update answer for
   one context in one cycle (8 points), or eight walkers for a case that the
   two-walker build cannot make (1 point).
@@ -310,11 +316,11 @@ Verification
   applied to that other line, and a row whose text is gone does not fail
   ``make mutants``.
 - The walker proofs fix the walk limit at 16 and two contexts and cut the
-  data inputs (walker guide, Exactly-once proof). The cover task reaches a
+  data inputs (Walker, section Exactly-once proof). The cover task reaches a
   translation by cycle 17, but walks longer than 16 cycles before expiry,
   such as cold nested walks, are checked only in simulation.
 - The walker proofs' invariants name internal signals of ``pst_walk``
-  (walker guide, Exactly-once proof). A change to the phase encoding or the
+  (Walker, section Exactly-once proof). A change to the phase encoding or the
   context registers must be carried into the harness, or the induction step
   fails and the task falls back to pdr until the processor-time limit of
   its file.
@@ -336,14 +342,14 @@ Verification
 - The Murphi models are small. The window configurations have one set of
   two ways, one filter and two MSHRs, with one park slot when stores are
   modelled and two with loads only. They leave out waiters, forwards, page
-  sizes and the round-robin fill pick. The models guide lists what the
-  models leave out.
+  sizes and the round-robin fill pick. Protocol models, section What the models
+  leave out, lists the rest.
 - Progress of the two-set slice configurations is checked only with lookups
   of one context, because the full-size progress check runs in one thread
   and ran past the 300 s limit on a loaded machine.
 - ``make model`` stays outside CI. The whole set took 14.4
-  processor-minutes on two threads on a quiet machine (28.2 on this tree
-  beside other work), which would add about a sixth to the processor time
+  processor-minutes on two threads on a quiet machine, before the park push
+  became one procedure (28.2 on this tree beside other work), which would add about a sixth to the processor time
   of the two-core CI run.
 - ``axi_port_stall`` reaches a read taken in its cancel cycle only on some
   seeds (4 of seeds 4 to 9), and the memory-port unit testbench's coverage of
