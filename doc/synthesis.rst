@@ -422,7 +422,9 @@ Two-core build
 
 ``make synth`` synthesizes the layout build (``pst_top`` with
 ``NUM_CORES=2``, ``NUM_SLICES=2``, ``NUM_WALKERS=8``) as one design, maps it
-to ASAP7 with the area script and times it unplaced at the slow corner. The
+to ASAP7 with the area script and times it unplaced at the slow corner. It
+fails when the worst setup slack is under the 222 ps margin, not only when
+it is negative. The
 figures below were measured on the RTL with the three-cycle walk-cache
 lookup (``PWC_LAT`` of 3). Four later changes were not synthesized:
 

@@ -151,4 +151,11 @@ if awk -v s="$slack" 'BEGIN {exit !(s < 0)}'; then
   echo "synth: setup not met at the slow corner, worst slack $slack ps"
   exit 2
 fi
-echo "synth: setup met at the slow corner, worst slack $slack ps"
+# Fail under the unplaced margin of a tenth of the period, which placement and wires use up
+margin=$(awk '/^clock_period_ps/ {printf "%.0f", $2 / 10}' sta.log)
+[ -n "$margin" ] || { echo "synth: timing report lacks the clock period (see $work/sta.log)"; exit 1; }
+if awk -v s="$slack" -v m="$margin" 'BEGIN {exit !(s < m)}'; then
+  echo "synth: setup met at the slow corner, but worst slack $slack ps is under the $margin ps margin"
+  exit 3
+fi
+echo "synth: setup met at the slow corner with the $margin ps margin, worst slack $slack ps"
