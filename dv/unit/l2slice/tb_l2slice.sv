@@ -351,6 +351,16 @@ module tb_l2slice;
   int fc_fill_way;
   int fc_s2;
 
+  // Clear-kind probes: the first read of the victim way's set once the fill's
+  // walk is held, and whether that read found the victim entry valid
+  bit cf_on = 0;
+  int cf_set;
+  int cf_way;
+  int cf_ctx;
+  bit [35:0] cf_victim;
+  int cf_read;
+  bit cf_found;
+
   // Directed-test probes
   int dir_serial[NUM_TLBS][NUM_MQ];
   bit [1:0] dir_status[NUM_TLBS][NUM_MQ];
@@ -561,6 +571,12 @@ module tb_l2slice;
         end
         if (dut.l2_lookup_s2 && dut.l2_req_s2[SREQ_SRC_LSB+:TLB_ID_W] == TLB_ID_W'(3) && fc_s2 < 0)
           fc_s2 = cycle;
+      end
+
+      // Clear-kind probes
+      if (cf_on && cf_read < 0 && way_read(cf_way, cf_set)) begin
+        cf_read  = cycle;
+        cf_found = holds_page(cf_way, cf_set, cf_ctx, cf_victim);
       end
 
       // Fill-window probes
@@ -1965,6 +1981,280 @@ module tb_l2slice;
     p_ready = 70;
   endtask
 
+  // RAM read of one set in one way, as its port shows it in S0
+  function automatic bit way_read(int way, int set);
+    case (way)
+      0: return dut.g_way[0].u_ram.ce && !dut.g_way[0].u_ram.we && int'(dut.g_way[0].u_ram.addr) == set;
+      1: return dut.g_way[1].u_ram.ce && !dut.g_way[1].u_ram.we && int'(dut.g_way[1].u_ram.addr) == set;
+      2: return dut.g_way[2].u_ram.ce && !dut.g_way[2].u_ram.we && int'(dut.g_way[2].u_ram.addr) == set;
+      3: return dut.g_way[3].u_ram.ce && !dut.g_way[3].u_ram.we && int'(dut.g_way[3].u_ram.addr) == set;
+      4: return dut.g_way[4].u_ram.ce && !dut.g_way[4].u_ram.we && int'(dut.g_way[4].u_ram.addr) == set;
+      default: return dut.g_way[5].u_ram.ce && !dut.g_way[5].u_ram.we && int'(dut.g_way[5].u_ram.addr) == set;
+    endcase
+  endfunction
+
+  // Valid 4 KiB entry of a page of context c in one way
+  function automatic bit holds_page(int way, int set, int c, bit [35:0] vpn);
+    bit [149:0] e = ram_word(way, set);
+    return entry_valid(way, set) && e[102:67] == vpn && e[29:18] == ctx_tagid[c] &&
+        e[17:2] == ctx_vmid[c] && e[1:0] == ctx_mode[c];
+  endfunction
+
+  // Count the valid 4 KiB ways of a set that fail parity, belong to no
+  // context or differ from the current table
+  function automatic int bad_entries(int set);
+    int n = 0;
+    for (int w = 0; w < 6; w++) begin
+      bit [149:0] e = ram_word(w, set);
+      int c = -1;
+      map_t m;
+      if (!entry_valid(w, set)) continue;
+      for (int k = 0; k < NUM_CTX && c < 0; k++)
+      if (e[1:0] == ctx_mode[k] && e[17:2] == ctx_vmid[k] && e[29:18] == ctx_tagid[k] &&
+          e[65:30] == ctx_root[k])
+        c = k;
+      if (c >= 0) m = map_of(c, e[102:67]);
+      if (^e || c < 0 || !m.present || m.size != SIZE_4K || m.ppn != e[138:103] ||
+          m.perm != e[142:139]) begin
+        $display("[%0d] set %0d way %0d holds a stale or corrupt entry (vpn %h ppn %h, context %0d)",
+                 cycle, set, w, e[102:67], e[138:103], c);
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // Broadcast one host descriptor of context c: an ASID flush, which takes a
+  // filter, or a by-VA invalidation, which is queued as a probe
+  task automatic broadcast_host(int c, bit [3:0] ty, bit [35:0] v);
+    bit [INVD_W-1:0] d = '0;
+    d[INVD_TYPE_LSB+:INV_TYPE_W] = ty;
+    d[INVD_PAGE_LSB+:PN_W] = v;
+    d[INVD_TAGID_LSB+:TAGID_W] = ctx_tagid[c];
+    if (old_fill) fail("batch started while old_fill is high");
+    bc_list.delete();
+    bc_list.push_back(d);
+    start_batch();
+  endtask
+
+  // Wait until every filter has retired
+  task automatic wait_filters_idle();
+    int start = cycle;
+    while (|dut.u_inv.inv_active && cycle - start < 3000) @(posedge clk);
+    if (|dut.u_inv.inv_active) fail("filter still active after 3000 cycles");
+  endtask
+
+  // An S2 clear of a full set meets a fill of another page that takes the
+  // way the clear is aimed at. Kind 0 is a load hidden by an ASID filter, 1 a
+  // load that finds its entry corrupt, 2 a by-VA probe of the entry and 3
+  // the filter sweep. The clear is moved from 8 cycles before the fill to 8
+  // after. The six pages of the set belong to host process 2 and the fill to
+  // host process 1, which no descriptor covers, so the fill must be written.
+  task automatic test_clear_fill(int kind);
+    string kind_name[4] = '{"hidden hit", "corrupt entry", "probe", "sweep"};
+    int owner = 1;
+    int c = 0;
+    int base_set[4] = '{80, 20, 20, 40};
+    int hazard[2] = '{0, 0};
+    p_error = 0;
+    p_ready = 100;
+    walk_lat_min = 1;
+    walk_lat_max = 1;
+    csr_scrub_en <= 1'b0;
+    $display("[%0d] clear_fill: %s clears against a fill", cycle, kind_name[kind]);
+    for (int offset = -8; offset <= 8; offset++) begin
+      int set = base_set[kind] + offset + 8;
+      bit [35:0] page[$];
+      bit [35:0] fresh = '0;
+      bit [35:0] victim;
+      int victim_way;
+      int anchor;
+      int release_at;
+      int send_at;
+      int delta;
+      int walks;
+      int ras_start;
+      int total_start;
+      int bad;
+      bit [149:0] old_word;
+      map_t m;
+
+      // Pick six pages of the owner in the set and one page of the filler
+      for (int k = 1; k < 20000 && (page.size() < 6 || fresh == 0); k++) begin
+        bit [35:0] v = (36'(k) << 7) | 36'(set);
+        if (page.size() < 6) begin
+          m = map_of(owner, v);
+          if (m.present && m.size == SIZE_4K && m.gsize == SIZE_4K && !m.is_global)
+            page.push_back(v);
+        end else begin
+          m = map_of(c, v);
+          if (m.present && m.size == SIZE_4K && m.gsize == SIZE_4K && !m.is_global) fresh = v;
+        end
+      end
+      if (page.size() < 6 || fresh == 0) begin
+        fail($sformatf("too few pages in set %0d", set));
+        return;
+      end
+
+      // Fill the six 4 KiB ways and find the next victim
+      foreach (page[i]) begin
+        push_req(1, 0, owner, page[i], ACC_LOAD, 0);
+        drain(3000);
+      end
+      victim_way = lru_way(set);
+      victim = '0;
+      foreach (page[i]) if (way_of(owner, page[i]) == victim_way) victim = page[i];
+      if (victim == 0) begin
+        fail($sformatf("set %0d not full after six fills", set));
+        continue;
+      end
+      ras_start = n_ras;
+      total_start = ras_total;
+
+      // Hold the fresh page's walk and watch the next read of the set
+      fc_vpn = fresh;
+      fc_fill = -1;
+      fc_fill_way = -1;
+      fc_s2 = -1;
+      fc_on = 1;
+      walk_release = cycle + 1000;
+      walks = n_walks;
+      push_req(1, 0, c, fresh, ACC_LOAD, 0);
+      while (n_walks == walks) @(posedge clk);
+      repeat (4) @(posedge clk);
+      cf_set = set;
+      cf_way = victim_way;
+      cf_ctx = owner;
+      cf_victim = victim;
+      cf_read = -1;
+      cf_found = 0;
+      cf_on = 1;
+
+      // Prepare the clear. The hidden load must read the set well before the
+      // sweep does, so it is released while the sweep is 60 sets short of it.
+      // The sweep case is released 10 sets short, which puts the sweep's read
+      // of the set next to the fill at offsets 0 and 1.
+      case (kind)
+        0: begin
+          broadcast_host(owner, INV_HOST_ASID, '0);
+          repeat (3) @(posedge clk);
+          wait_sweep_set((set + 68) % 128);
+        end
+        1: flip_ram(victim_way, set, 103 + $urandom % 36);
+        3: begin
+          broadcast_host(owner, INV_HOST_ASID, '0);
+          repeat (3) @(posedge clk);
+          wait_sweep_set((set + 118) % 128);
+        end
+        default: ;
+      endcase
+      anchor = cycle;
+      old_word = ram_word(victim_way, set);
+
+      // Release the walk and start the clear
+      release_at = (kind == 3) ? anchor + 9 + offset : anchor + 8;
+      walk_release = release_at;
+      send_at = (kind == 3) ? release_at : release_at + offset;
+      while (cycle <= send_at) begin
+        if (cycle == send_at && kind < 2) push_req(3, 1, owner, victim, ACC_LOAD, 0);
+        if (cycle == send_at && kind == 2) broadcast_host(owner, INV_HOST_VA, victim);
+        @(posedge clk);
+      end
+
+      // Check the set just after the fill and the clearing read's S2, before
+      // the sweep of a filter can tidy it up
+      while ((fc_fill < 0 || cf_read < 0 || cycle < fc_fill + 3 || cycle < cf_read + 5) &&
+             cycle - send_at < 200)
+        @(posedge clk);
+      for (int w = 0; w < 6; w++)
+      if (entry_valid(w, set) && ram_word(w, set) == old_word)
+        fail($sformatf("cleared entry still valid in way %0d of set %0d", w, set));
+      if (copies_of(c, fresh) != 1)
+        fail($sformatf("fresh page held in %0d ways just after its fill", copies_of(c, fresh)));
+      drain(3000);
+      wait_filters_idle();
+      fc_on = 0;
+      cf_on = 0;
+      walk_release = 0;
+      repeat (4) @(posedge clk);
+
+      delta = cf_read + 2 - fc_fill;
+      $display(
+          "[%0d] clear_fill %s offset %0d set %0d: fill into way %0d (victim way %0d), clearing read in S2 %0d cycles after the fill%s, fresh page in %0d ways",
+          cycle, kind_name[kind], offset, set, fc_fill_way, victim_way, delta,
+          cf_found ? " found the victim" : "", copies_of(c, fresh));
+      if (fc_fill < 0 || cf_read < 0 || (kind < 2 && fc_s2 < 0)) begin
+        fail("clear-fill probes missed the fill or the clearing read");
+        continue;
+      end
+      if (kind < 2 && fc_s2 - 2 != cf_read) fail("another read of the set came before the load");
+      if (fc_fill_way == victim_way && cf_found && delta >= 0 && delta <= 1) hazard[delta]++;
+
+      // Check the fill, the cleared entry and duplicates
+      if (copies_of(c, fresh) != 1)
+        fail($sformatf("fresh page held in %0d ways after its fill", copies_of(c, fresh)));
+      bad = bad_entries(set);
+      if (bad != 0) fail($sformatf("%0d stale or corrupt entries left in set %0d", bad, set));
+      foreach (page[i])
+      if (copies_of(owner, page[i]) > 1)
+        fail($sformatf("page %h held in %0d ways", page[i], copies_of(owner, page[i])));
+
+      // The clearing load never hits the cleared entry
+      if (kind < 2 && (!dir_done[3][1] || dir_serial[3][1] == 0))
+        fail("load of the cleared entry did not walk");
+
+      // Count the corrupt entry once when a read found it. Whether a read
+      // that meets the fill of the corrupt way in S1 or S2 counts it is not
+      // stated, so either count is taken there.
+      if (kind == 1) begin
+        int events = n_ras - ras_start;
+        int counted = ras_total - total_start;
+        bit met = fc_fill_way == victim_way && delta >= 0 && delta <= 1;
+        $display("[%0d] clear_fill corrupt entry offset %0d: %0d events counting %0d", cycle,
+                 offset, events, counted);
+        if (!cf_found && events != 0)
+          fail($sformatf("%0d parity events although no read found the corrupt entry", events));
+        if (cf_found && !met && (events != 1 || counted != 1))
+          fail($sformatf("corrupt entry found once gave %0d events counting %0d", events, counted));
+        if (cf_found && met && (events > 1 || counted != events))
+          fail($sformatf("corrupt entry met by the fill gave %0d events counting %0d", events,
+                         counted));
+        if (events == 1) begin
+          bit [PA_W-1:0] a = ras_event_q[$][RASE_ADDR_LSB+:PA_W];
+          if (int'(a[6:0]) != set || int'(a[9:7]) != victim_way)
+            fail($sformatf("event names set %0d way %0d", a[6:0], a[9:7]));
+        end
+      end else if (n_ras != ras_start) begin
+        fail($sformatf("%0d parity events without a corrupt entry", n_ras - ras_start));
+      end
+
+      // Look both pages up again: the fresh page hits, the victim is
+      // answered from the table and then hits
+      push_req(1, 0, c, fresh, ACC_LOAD, 0);
+      drain(3000);
+      if (dir_serial[1][0] != 0) fail("fresh page missed after its fill");
+      m = map_of(owner, victim);
+      push_req(3, 1, owner, victim, ACC_LOAD, 0);
+      drain(3000);
+      if (kind >= 2 && dir_serial[3][1] == 0) fail("invalidated victim hit after the clear");
+      if (dir_status[3][1] != (m.present ? STATUS_OK : STATUS_FAULT))
+        fail($sformatf("victim answered with status %0d", dir_status[3][1]));
+      if (m.present) begin
+        push_req(3, 1, owner, victim, ACC_LOAD, 0);
+        drain(3000);
+        if (dir_serial[3][1] != 0) fail("victim missed after its refetch");
+      end
+    end
+
+    // The clear must have met the fill in S2 and in S1
+    $display("[%0d] clear_fill %s: %0d clears in S2 in the fill cycle, %0d in S1", cycle,
+             kind_name[kind], hazard[0], hazard[1]);
+    if (hazard[0] == 0 || hazard[1] == 0) fail("clear never met the fill as intended");
+    csr_scrub_en <= 1'b1;
+    walk_lat_min = 4;
+    walk_lat_max = 40;
+    p_ready = 70;
+  endtask
 
   // Pick a clean, writable global 4 KiB host page that neither host process
   // has looked up yet
@@ -2328,7 +2618,9 @@ module tb_l2slice;
     if (test_name == "merge" || test_name == "align" || test_name == "scrub" ||
         test_name == "replace" || test_name == "count" || test_name == "window" ||
         test_name == "window_inv" || test_name == "fill_clear" ||
-        test_name == "global_store" || test_name == "s2root_dup") begin
+        test_name == "global_store" || test_name == "s2root_dup" ||
+        test_name == "fill_clear_hidden" || test_name == "fill_clear_corrupt" ||
+        test_name == "fill_clear_probe" || test_name == "fill_clear_sweep") begin
       traffic_on = 0;
       inv_on = 0;
     end
@@ -2346,6 +2638,10 @@ module tb_l2slice;
       "window":  test_window();
       "window_inv": test_window_inv();
       "fill_clear": test_fill_clear();
+      "fill_clear_hidden": test_clear_fill(0);
+      "fill_clear_corrupt": test_clear_fill(1);
+      "fill_clear_probe": test_clear_fill(2);
+      "fill_clear_sweep": test_clear_fill(3);
       "global_store": test_global_store();
       "s2root_dup": test_s2root_dup();
       "starve":  test_starve();
