@@ -2047,27 +2047,35 @@ module tb_l2slice;
   // An S2 clear of a full set meets a fill of another page that takes the
   // way the clear is aimed at. Kind 0 is a load hidden by an ASID filter, 1 a
   // load that finds its entry corrupt, 2 a by-VA probe of the entry and 3
-  // the filter sweep. The clear is moved from 8 cycles before the fill to 8
-  // after. The six pages of the set belong to host process 2 and the fill to
+  // the filter sweep. The clear is offered at 17 offsets around the fill.
+  // The six pages of the set belong to host process 2 and the fill to
   // host process 1, which no descriptor covers, so the fill must be written.
   task automatic test_clear_fill(int kind);
     string kind_name[4] = '{"hidden hit", "corrupt entry", "probe", "sweep"};
     int owner = 1;
     int c = 0;
-    int base_set[4] = '{80, 20, 20, 40};
+    int base_set[4] = '{70, 20, 20, 40};
     int hazard[2] = '{0, 0};
+    int hazard_way[6] = '{0, 0, 0, 0, 0, 0};
     p_error = 0;
     p_ready = 100;
     walk_lat_min = 1;
     walk_lat_max = 1;
     csr_scrub_en <= 1'b0;
     $display("[%0d] clear_fill: %s clears against a fill", cycle, kind_name[kind]);
-    for (int offset = -8; offset <= 8; offset++) begin
-      int set = base_set[kind] + offset + 8;
+
+    // Sweep the offsets three times, each in its own sets, and move the
+    // victim by two ways each time so that every way meets the fill
+    for (int round = 0; round < 51; round++) begin
+      int pass = round / 17;
+      int offset = round % 17 - 8;
+      int set = base_set[kind] + round;
       bit [35:0] page[$];
       bit [35:0] fresh = '0;
       bit [35:0] victim;
       int victim_way;
+      int target;
+      int touch[$];
       int anchor;
       int release_at;
       int send_at;
@@ -2077,6 +2085,7 @@ module tb_l2slice;
       int total_start;
       int bad;
       bit [149:0] old_word;
+      string found;
       map_t m;
 
       // Pick six pages of the owner in the set and one page of the filler
@@ -2096,12 +2105,37 @@ module tb_l2slice;
         return;
       end
 
-      // Fill the six 4 KiB ways and find the next victim
+      // Fill the six 4 KiB ways
       foreach (page[i]) begin
         push_req(1, 0, owner, page[i], ACC_LOAD, 0);
         drain(3000);
       end
+
+      // Touch the other ways, nearest in the tree first, so that the round's
+      // way becomes the victim
+      target = (offset + 8 + 2 * pass) % 6;
+      touch.delete();
+      touch.push_back(target ^ 1);
+      if (target < 4) begin
+        touch.push_back((target < 2) ? 2 : 0);
+        touch.push_back((target < 2) ? 3 : 1);
+        touch.push_back(4);
+        touch.push_back(5);
+      end else begin
+        for (int w = 0; w < 4; w++) touch.push_back(w);
+      end
+      foreach (touch[j])
+      foreach (page[i])
+      if (way_of(owner, page[i]) == touch[j]) begin
+        push_req(1, 0, owner, page[i], ACC_LOAD, 0);
+        drain(3000);
+      end
+
+      // Find the victim
       victim_way = lru_way(set);
+      if (victim_way != target)
+        $display("[%0d] clear_fill: set %0d points at way %0d, not way %0d", cycle, set,
+                 victim_way, target);
       victim = '0;
       foreach (page[i]) if (way_of(owner, page[i]) == victim_way) victim = page[i];
       if (victim == 0) begin
@@ -2131,9 +2165,10 @@ module tb_l2slice;
       cf_on = 1;
 
       // Prepare the clear. The hidden load must read the set well before the
-      // sweep does, so it is released while the sweep is 60 sets short of it.
-      // The sweep case is released 10 sets short, which puts the sweep's read
-      // of the set next to the fill at offsets 0 and 1.
+      // sweep does, so it is released while the sweep is 60 sets short of it,
+      // which is why its sets start at 70. The sweep case is released 10 sets
+      // short, which puts the sweep's read of the set next to the fill at
+      // offsets 0 and 1.
       case (kind)
         0: begin
           broadcast_host(owner, INV_HOST_ASID, '0);
@@ -2179,16 +2214,20 @@ module tb_l2slice;
       repeat (4) @(posedge clk);
 
       delta = cf_read + 2 - fc_fill;
+      found = cf_found ? "found" : "did not find";
       $display(
-          "[%0d] clear_fill %s offset %0d set %0d: fill into way %0d (victim way %0d), clearing read in S2 %0d cycles after the fill%s, fresh page in %0d ways",
-          cycle, kind_name[kind], offset, set, fc_fill_way, victim_way, delta,
-          cf_found ? " found the victim" : "", copies_of(c, fresh));
+          "[%0d] clear_fill %s offset %0d set %0d: fill into way %0d (victim way %0d), clearing read in S2 %0d cycles after the fill %s the victim, fresh page in %0d ways",
+          cycle, kind_name[kind], offset, set, fc_fill_way, victim_way, delta, found,
+          copies_of(c, fresh));
       if (fc_fill < 0 || cf_read < 0 || (kind < 2 && fc_s2 < 0)) begin
         fail("clear-fill probes missed the fill or the clearing read");
         continue;
       end
       if (kind < 2 && fc_s2 - 2 != cf_read) fail("another read of the set came before the load");
-      if (fc_fill_way == victim_way && cf_found && delta >= 0 && delta <= 1) hazard[delta]++;
+      if (fc_fill_way == victim_way && cf_found && delta >= 0 && delta <= 1) begin
+        hazard[delta]++;
+        hazard_way[victim_way]++;
+      end
 
       // Check the fill, the cleared entry and duplicates
       if (copies_of(c, fresh) != 1)
@@ -2199,7 +2238,7 @@ module tb_l2slice;
       if (copies_of(owner, page[i]) > 1)
         fail($sformatf("page %h held in %0d ways", page[i], copies_of(owner, page[i])));
 
-      // The clearing load never hits the cleared entry
+      // Require a walk for the clearing load
       if (kind < 2 && (!dir_done[3][1] || dir_serial[3][1] == 0))
         fail("load of the cleared entry did not walk");
 
@@ -2246,10 +2285,14 @@ module tb_l2slice;
       end
     end
 
-    // The clear must have met the fill in S2 and in S1
-    $display("[%0d] clear_fill %s: %0d clears in S2 in the fill cycle, %0d in S1", cycle,
-             kind_name[kind], hazard[0], hazard[1]);
+    // Require clears in the fill's S1 and S2 cycles, for every way
+    $display(
+        "[%0d] clear_fill %s: %0d clears in S2 in the fill cycle, %0d in S1, ways 0 to 5 met %0d %0d %0d %0d %0d %0d times",
+        cycle, kind_name[kind], hazard[0], hazard[1], hazard_way[0], hazard_way[1], hazard_way[2],
+        hazard_way[3], hazard_way[4], hazard_way[5]);
     if (hazard[0] == 0 || hazard[1] == 0) fail("clear never met the fill as intended");
+    foreach (hazard_way[w])
+    if (hazard_way[w] == 0) fail($sformatf("clear never met a fill into way %0d", w));
     csr_scrub_en <= 1'b1;
     walk_lat_min = 4;
     walk_lat_max = 40;
