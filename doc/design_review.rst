@@ -539,8 +539,12 @@ shown, and each was fixed after the RTL had landed in its first form.
        write over the clear. The whole-slice flush still wins over both.
      - ``l2slice_fill_clear`` (a store failing its permission check offered
        from -8 to +8 cycles around a fill into its way; fails before the
-       fix). The hidden-hit, corrupt-entry, probe and sweep clears use the
-       same mask but no test sets them against a fill.
+       fix), and ``l2slice_fill_clear_hidden``, ``_corrupt``, ``_probe``
+       and ``_sweep`` (the hidden-hit, corrupt-entry, probe and sweep clears
+       at 17 offsets around a fill into their way, with the victim moved
+       through all six 4 KiB ways). The four later tests were written
+       against the fixed RTL and have not been run on the RTL before the
+       fix.
    * - 40
      - Crossbar and L2 slices and the change description gave different
        rules: the document opened the window only for a 4 KiB write and let

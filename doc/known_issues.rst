@@ -214,9 +214,12 @@ Design
   in the S3 MSHR match) are timed only unplaced in the two-core ``make
   synth`` (533.6 ps of slack in the slice). ``syn/synth.sh l2slice`` was
   not run again.
-- ``l2slice_fill_clear`` sets only the permission-failure clear against a
-  fill into the read way. The hidden-hit, corrupt-entry, probe and sweep
-  clears use the same mask but no test sets them against a fill.
+- The clear-against-fill slice tests (``l2slice_fill_clear`` and its
+  hidden-hit, corrupt-entry, probe and sweep variants) have no fill that may
+  be dropped, and the four variants have not been shown to fail on RTL
+  without the fill mark. When a corrupt read meets the fill of its way, the
+  interface specification does not say whether the old word is counted, and
+  the test accepts either.
 - After a fault or error result, a miss of the same page walks again in its
   own MSHR, and that result is not written while the first MSHR may still
   write. This keeps the walks per MSHR at six.

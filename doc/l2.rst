@@ -512,6 +512,13 @@ its own in ``dv/unit/arb``.
        second sent 1 to 30 cycles after the first, for 4 KiB, 2 MiB and
        1 GiB pages: each walk carries its own root, at most one valid way
        holds the page at any time, and a load sent after the fill hits
+   * - ``l2slice_fill_clear``, ``l2slice_fill_clear_hidden``,
+       ``_corrupt``, ``_probe``, ``_sweep``
+     - A clear of a set (a store failing its permission check, a hit hidden
+       by a filter, a corrupt entry, an invalidation probe, the filter
+       sweep) met by a fill into the cleared way at offsets around it: the
+       cleared word gone, the fill in exactly one way, no page in two ways,
+       and later lookups answered from the table
    * - ``l2sys_random``, ``l2sys_light``, ``l2sys_layout_random``
      - The crossbar and every slice together with a behavioural walker,
        exactly one correct fill per miss, L2-hit fill latency

@@ -186,6 +186,12 @@ A feature whose row names no cover point is checked by its tests alone.
        into one way
      - ``l2slice_s2root_dup``
      -
+   * - A clear of an L2 set that meets a fill into the cleared way keeps
+       the fill and removes the cleared entry
+     - ``l2slice_fill_clear``, ``l2slice_fill_clear_hidden``,
+       ``l2slice_fill_clear_corrupt``, ``l2slice_fill_clear_probe``,
+       ``l2slice_fill_clear_sweep``
+     -
    * - Crossbar hashing, credits and fill return
      - ``xbar_random``, ``xbar_light``, ``xbar_layout_random``,
        ``l2sys_random``, ``l2sys_light``, ``l2sys_layout_random``
