@@ -1162,6 +1162,270 @@ module tb_pwc;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Fill over the entry that a lookup selects
+  typedef enum {
+    A_MISS,
+    A_OLD,
+    A_NEW,
+    A_SHALLOW,
+    A_OTHER
+  } answer_e;
+
+  int unsigned n_refill;
+  int n_slots = ENTRIES;
+
+  function automatic string table_name(table_e tab);
+    case (tab)
+      T_S1: return "S1WC";
+      T_S2: return "S2WC";
+      default: return "NTLB";
+    endcase
+  endfunction
+
+  function automatic string answer_name(answer_e a);
+    case (a)
+      A_MISS: return "miss";
+      A_OLD: return "hit on the old entry";
+      A_NEW: return "hit on the new entry";
+      A_SHALLOW: return "hit on the shallower entry";
+      default: return "hit on a record that was never filled";
+    endcase
+  endfunction
+
+  // Lookup of a record's own key
+  function automatic lk_t key_lookup(ent_t e);
+    lk_t l;
+    logic [S1F_W-1:0] word;
+    l = directed_lookup();
+    l.directed = 0;
+    if (e.tab == T_S1) begin
+      word  = pack_s1(e);
+      l.s1  = 1;
+      l.key = word[S1K_W-1:0];
+    end else begin
+      l.s2   = 1;
+      l.vmid = e.vmid;
+      l.ipa  = e.page;
+    end
+    return l;
+  endfunction
+
+  // Give a record data that differs from a reference record in every field
+  function automatic ent_t differ(ent_t e, ent_t from);
+    e.pa = ~from.pa;
+    e.ipa = ~from.ipa;
+    e.sig = {from.sig[SIG_W-2:0], from.sig[SIG_W-1]};
+    e.s2blk = !from.s2blk;
+    e.wun = ~from.wun;
+    e.perm = ~from.perm;
+    e.mt = (from.mt == 3'd4) ? 3'd0 : from.mt + 3'd1;
+    return e;
+  endfunction
+
+  // Find the slot that holds a record. The bound is a variable so that the
+  // search is not unrolled, because an unrolled copy at every call makes the
+  // testbench slow to compile.
+  function automatic int held_slot(ent_t e);
+    logic [S1F_W-1:0] word1;
+    logic [S2F_W-1:0] word2;
+    logic [NTF_W-1:0] word3;
+    word1 = pack_s1(e) | (S1F_W'(1) << S1F_DATA_LSB);
+    word2 = pack_s2(e);
+    word3 = pack_nt(e);
+    for (int i = 0; i < n_slots; i++) begin
+      case (e.tab)
+        T_S1: if (u_dut.u_s1wc.pwc_entry[i] == word1) return i;
+        T_S2: if (u_dut.u_s2wc.pwc_entry[i] == word2) return i;
+        default: if (u_dut.u_ntlb.pwc_entry[i] == word3) return i;
+      endcase
+    end
+    return -1;
+  endfunction
+
+  // Whole answer of one structure, compared with a record
+  function automatic bit answer_is(table_e tab, logic [S1R_W_TOTAL-1:0] s1,
+                                   logic [S2R_W_TOTAL-1:0] s2, ent_t e);
+    case (tab)
+      T_S1: return s1 == s1_data(e);
+      T_S2: return s2[S2R_WHIT_LSB] && s2[S2R_WLEVEL_LSB+:2] == e.level &&
+          s2[S2R_WPA_LSB+:PN_W] == e.pa;
+      default: return s2[S2R_NHIT_LSB] && s2[S2R_NPPN_LSB+:PN_W] == e.pa &&
+          s2[S2R_NSIZE_LSB+:SIZE_W] == e.level && s2[S2R_NPERM_LSB+:3] == e.perm &&
+          s2[S2R_NMT_LSB+:MT_W] == e.mt;
+    endcase
+  endfunction
+
+  function automatic answer_e classify(table_e tab, logic [S1R_W_TOTAL-1:0] s1,
+                                       logic [S2R_W_TOTAL-1:0] s2, ent_t old_ent,
+                                       ent_t new_ent, ent_t shallow_ent, bit has_shallow);
+    bit hit;
+    case (tab)
+      T_S1: hit = s1[S1R_HIT_LSB];
+      T_S2: hit = s2[S2R_WHIT_LSB];
+      default: hit = s2[S2R_NHIT_LSB];
+    endcase
+    if (!hit) return A_MISS;
+    if (answer_is(tab, s1, s2, old_ent)) return A_OLD;
+    if (answer_is(tab, s1, s2, new_ent)) return A_NEW;
+    if (has_shallow && answer_is(tab, s1, s2, shallow_ent)) return A_SHALLOW;
+    return A_OTHER;
+  endfunction
+
+  // Answer the guide requires for a fill offset cycles after the lookup
+  function automatic answer_e refill_expect(table_e tab, int offset);
+    if (offset < 0) return A_NEW;
+    if (offset == 0) return (tab == T_NT) ? A_MISS : A_SHALLOW;
+    if (offset == 1) return A_MISS;
+    return A_OLD;
+  endfunction
+
+  function automatic logic [ENTRIES-1:0] used_bits(table_e tab);
+    case (tab)
+      T_S1: return u_dut.u_s1wc.pwc_used;
+      T_S2: return u_dut.u_s2wc.pwc_used;
+      default: return u_dut.u_ntlb.pwc_used;
+    endcase
+  endfunction
+
+  task automatic pulse_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Fill a structure to capacity, look up one entry of it, and fill a new
+  // translation offset cycles after the lookup. Up to the select cycle the
+  // fill takes the selected entry. The select sets the entry's bit and clears
+  // every other, so a later fill takes the lowest other entry.
+  task automatic refill_case(table_e tab, int offset);
+    ent_t order[$];
+    ent_t old_ent;
+    ent_t new_ent;
+    ent_t shallow_ent;
+    bit has_shallow;
+    int selected;
+    int target;
+    int shallow_slot;
+    logic [PN_W-1:0] page;
+    longint issue;
+    logic [S1R_W_TOTAL-1:0] s1;
+    logic [S2R_W_TOTAL-1:0] s2;
+    answer_e want;
+    answer_e seen;
+    bit other_hit;
+    lk_t probe;
+    string name;
+
+    // Start from empty arrays
+    pulse_reset();
+    name = $sformatf("%s fill at u%s%0d", table_name(tab), (offset < 0) ? "-" : "+",
+                      (offset < 0) ? -offset : offset);
+
+    // Build the old, new and shallower records of one key
+    page = {$urandom(), 4'($urandom())};
+    has_shallow = (tab != T_NT);
+    old_ent = wild_entry(tab, 16'h7100);
+    old_ent.page = page;
+    old_ent.level = (tab == T_NT) ? SIZE_4K : 2'd1;
+    new_ent = differ(old_ent, old_ent);
+    new_ent.level = (tab == T_NT) ? SIZE_2M : 2'd2;
+    shallow_ent = wild_entry(tab, old_ent.vmid);
+    shallow_ent.tagid = old_ent.tagid;
+    shallow_ent.root = old_ent.root;
+    shallow_ent.level = 2'd0;
+    shallow_ent.page = page ^ (PN_W'(1) << 18);
+    probe = key_lookup(old_ent);
+    if (key_match(shallow_ent, tab, probe.key, probe.vmid, probe.ipa) != has_shallow ||
+        !key_match(new_ent, tab, probe.key, probe.vmid, probe.ipa))
+      fail("refill records do not meet the lookup key as planned");
+
+    // Place the records among fillers of their own VMIDs
+    selected = $urandom_range(ENTRIES - 1);
+    shallow_slot = (selected + 1 + $urandom_range(ENTRIES - 2)) % ENTRIES;
+    target = (offset < 2) ? selected : (selected == 0) ? 1 : 0;
+    while (order.size() < ENTRIES) order.push_back(wild_entry(tab, 16'h7000 + 16'(order.size())));
+    order[selected] = old_ent;
+    if (has_shallow) order[shallow_slot] = shallow_ent;
+
+    // Fill the structure, each fill taking the lowest invalid entry
+    foreach (order[k]) begin
+      @(negedge clk);
+      forced_fill = 1;
+      forced_fill_ent = order[k];
+    end
+    wait_quiet(3);
+    @(negedge clk);
+    foreach (order[k])
+      if (held_slot(order[k]) != k || !slot_valid(tab, k))
+        fail($sformatf("%s: fill %0d not placed in entry %0d", name, k, k));
+
+    // Touch every other entry twice, so that only the old entry's bit is clear.
+    // The second pass is needed because a wrap of the bits during the first
+    // can leave some touched entries clear.
+    repeat (2) foreach (order[k]) if (k != selected) forced_q.push_back(key_lookup(order[k]));
+    wait_quiet(2 * ENTRIES + 6);
+    @(negedge clk);
+    if (used_bits(tab) != ~(ENTRIES'(1) << selected))
+      fail($sformatf("%s: not-recently-used bits %h after the touches, expected only entry %0d clear",
+                     name, used_bits(tab), selected));
+
+    // Issue the lookup and the fill offset cycles apart
+    if (offset < 0) begin
+      forced_fill = 1;
+      forced_fill_ent = new_ent;
+      repeat (-offset) @(negedge clk);
+      issue = cycle + 2;
+      forced_q.push_back(key_lookup(old_ent));
+    end else begin
+      issue = cycle + 2;
+      forced_q.push_back(key_lookup(old_ent));
+      repeat (offset) @(negedge clk);
+      forced_fill = 1;
+      forced_fill_ent = new_ent;
+    end
+
+    // Take the answer in cycle u + 3
+    while (cycle < issue + 2) @(negedge clk);
+    s1 = s1_rsp;
+    s2 = s2_rsp;
+    want = refill_expect(tab, offset);
+    seen = classify(tab, s1, s2, old_ent, new_ent, shallow_ent, has_shallow);
+    other_hit = (tab == T_S2) ? s2[S2R_NHIT_LSB] : (tab == T_NT) ? s2[S2R_WHIT_LSB] : 1'b0;
+    $display("tb_pwc: %s, lookup of entry %0d, fill into entry %0d, answer %s", name, selected,
+             target, answer_name(seen));
+    if (seen != want)
+      fail($sformatf("%s: lookup issued in cycle %0d answered %s, expected %s", name, issue,
+                     answer_name(seen), answer_name(want)));
+    if (other_hit) fail($sformatf("%s: hit in the other stage-2 structure, which is empty", name));
+
+    // Check the entry that the new translation took
+    wait_quiet(4);
+    @(negedge clk);
+    if (held_slot(new_ent) != target || !slot_valid(tab, target))
+      fail($sformatf("%s: new translation in entry %0d, expected %0d", name, held_slot(new_ent),
+                     target));
+    if (held_slot(old_ent) != ((target == selected) ? -1 : selected))
+      fail($sformatf("%s: old translation in entry %0d", name, held_slot(old_ent)));
+    n_refill++;
+  endtask
+
+  // Sweep the fill from three cycles before the select cycle to two after it
+  task automatic refill_sweep();
+    table_e tables[$] = '{T_S1, T_S2, T_NT};
+    int offsets[$] = '{-2, -1, 0, 1, 2, 3};
+    random_on = 0;
+    strict = 0;
+    count_check = 0;
+    wide = 1;
+
+    // Keep the loops rolled, so that the case is built once
+    foreach (tables[t]) foreach (offsets[k]) refill_case(tables[t], offsets[k]);
+    if (n_refill != 18) fail($sformatf("%0d refill cases checked, expected 18", n_refill));
+    $display("tb_pwc: %0d refill cases checked", n_refill);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   initial begin
     int unsigned phase_len;
@@ -1176,6 +1440,16 @@ module tb_pwc;
     @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+
+    // Run only the refill sweep when asked. The wait after $finish is needed
+    // because the simulator runs on to the next wait, into the random phases.
+    if ($test$plusargs("refill")) begin
+      $display("tb_pwc: refill phase");
+      refill_sweep();
+      $display("TEST PASSED");
+      $finish;
+      @(posedge clk);
+    end
 
     // Flip on valid bits of slots not filled since reset
     $display("tb_pwc: unfilled-slot phase");
