@@ -361,9 +361,9 @@ Verification
   permission check. The operators of ``scripts/mutants.py`` cannot turn it
   back into the clear of the picked way alone, and ``l2slice_global_store``
   is its test.
-- No walk-cache test requires the miss when a fill rewrites the selected
-  entry at the end of its select cycle. Only the wide phase fills a
-  structure past capacity, and it accepts any miss.
+- The walk-cache refill tests steer the victim through the used bits and
+  check one replacement per case. No walk-cache test checks the replacement
+  order in general, and no RTL mutant was run against the refill tests.
 - Mutation row 48 (the round-robin pointer held at zero) is waived. No test
   checks an arbiter's pick order, and on RTL before the fill-window join
   ``l2slice_starve`` only moved from a worst park of 216 to 227 cycles.

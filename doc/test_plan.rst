@@ -228,7 +228,8 @@ A feature whose row names no cover point is checked by its tests alone.
      - ``c_walk_timeout``, ``c_cause_timeout``
    * - Walk caches and their invalidation, including stage-2 by-IPA of a
        guest table page
-     - ``pwc_s1``, ``pwc_s2``, ``pwc_long_s3``, ``walk_s2ipa_s1wc``,
+     - ``pwc_s1``, ``pwc_s2``, ``pwc_long_s3``, ``pwc_refill_s1`` to
+       ``_s3``, ``walk_s2ipa_s1wc``,
        ``top_s2_ipa_table``, ``top_s2_ipa_block``, ``top_global_repoint``,
        ``top2_wc_inv_sweep``
      - ``c_inv_s2_ipa``, ``c_inv_guest_global``

@@ -307,6 +307,13 @@ dropped as duplicates and parity events occurred.
      - 20,000 cycles, seeds 1 and 2
    * - ``pwc_long_s3``
      - 60,000 cycles, seed 3
+   * - ``pwc_refill_s1``, ``pwc_refill_s2``, ``pwc_refill_s3``
+     - For each structure, filled to capacity with one entry left as the
+       victim, a lookup of that entry and a fill of a new translation of the
+       same key from two cycles before the lookup to three after it, on seeds
+       1 to 3. The answer must be the new entry for a fill before the
+       lookup, the miss for a fill at the end of the select cycle and the
+       old entry after it, field by field.
 
 The checker ``dv/sva/pst_pwc_sva.sv`` is bound in this testbench. It checks
 that every hit and every error event follows a lookup issued ``PWC_LAT``
@@ -315,9 +322,10 @@ follows a last descriptor, that only parity events are raised, that
 ``ras_count`` is nonzero exactly when ``ras_valid`` is high, and that
 ``inv_ack`` and ``ras_valid`` are low in reset.
 
-The testbench does not check the replacement order. A replacement policy
-that always picks the same victim would still pass, because the checks of
-the wide phase accept any miss. For the same reason no check requires the
-miss of a lookup whose selected entry a fill rewrites at the end of its
-select cycle. Such a fill needs a full structure, which only the wide phase
-reaches.
+The random phases do not check the replacement order, because their wide
+phase accepts any miss. The refill tests check it in one case only (the one
+entry whose used bit is clear), and they require the miss of a lookup whose
+selected entry a fill rewrites at the end of its select cycle. A fill two or
+three cycles after the lookup cannot rewrite the selected entry, because the
+lookup's own select sets that entry's used bit, so those cases check that
+the old entry is returned and the fill goes elsewhere.
