@@ -364,9 +364,11 @@ Verification
 - The walk-cache refill tests steer the victim through the used bits and
   check one replacement per case. No walk-cache test checks the replacement
   order in general, and no RTL mutant was run against the refill tests.
-- Mutation row 48 (the round-robin pointer held at zero) is waived. No test
-  checks an arbiter's pick order, and on RTL before the fill-window join
-  ``l2slice_starve`` only moved from a worst park of 216 to 227 cycles.
+- The wrap branch of ``pst_rr_arb`` (the pointer set to zero after the
+  last index) changes no pick at any size: at a power-of-two size the
+  increment wraps by itself, and at another size a pointer past the last
+  index picks the lowest requester, as zero does. Only a probe and this
+  reasoning show it, and it was left in place.
 - CI runs mutation rows 1 to 30 and rows 68 to 76 (the walker and MSHR
   proof rows and three ``l2slice_starve`` rows). The other
   placed rows run in ``make mutants-all``, outside CI.
