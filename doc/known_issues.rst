@@ -44,7 +44,7 @@ figure is from.
      - on this tree: 37 killed, row 16 proved equivalent by ``dv/eqy/row16.eqy`` and row 28 by ``dv/eqy/row28.sby``, none survived; rows 68 to 70 and 74 to 76 are killed by the walker and MSHR proofs
      - ``make mutants``
    * - the placed mutation rows, 31 to 77
-     - ``scripts/mutants.py run --rows 31-77 --jobs 3`` (25.9 processor-minutes) on the tree before the clear of every matching L2 way and the no-fill rule on the L2 tag: 44 killed, row 57 proved equivalent by ``dv/eqy/row57.eqy``, row 48 waived; the whole table has not been run as one ``make mutants-all``
+     - on this tree's RTL, 46 rows: 45 killed, row 57 proved equivalent by ``dv/eqy/row57.eqy``, none survived. ``scripts/mutants.py run --rows 31-77 --jobs 2`` (86.7 processor-minutes beside a layout) ran before the arbiter testbench, so row 48 survived its old test ``l2slice_starve``; ``scripts/mutants.py run --rows 48`` then killed it with ``rr_arb_random``. The whole table has not been run as one ``make mutants-all``
      - ``make mutants-all`` (outside CI)
    * - CI wall time, two cores
      - on the earlier tree: 47.5 minutes (2,851 s) and 94.8 processor-minutes on ``taskset -c 0,1`` with ``nproc`` 2: test 2,847 s (43.5), formal 1,965 s (11.5), mutants 1,691 s (37.3), elab 793 s (1.8), lint 395 s (0.6), coverage 3 s (0.1), with other processes kept off those two cores. Not measured on this tree
