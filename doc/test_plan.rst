@@ -1033,11 +1033,11 @@ the processor seconds of every row and baseline, and prints the total.
 Placed rows
 ~~~~~~~~~~~
 
-The verdicts below are those of the run of rows 31 to 77 given under
-Processor time, on the tree before the clear of every matching L2 way and the
-no-fill rule on the L2 tag, except that row 48 was run again alone on this
-tree with its new test. The first check that failed is named for each killed
-row where it was recorded.
+The verdicts below are those of the run of rows 31 to 77 on this tree's RTL
+given under Processor time, which were the same as in the earlier run on the
+tree before the clear of every matching L2 way and the no-fill rule on the
+L2 tag. Row 48 was run again alone with its new test. The first check that
+failed is named for each killed row where the earlier run recorded it.
 
 .. list-table::
    :header-rows: 1
@@ -1287,6 +1287,11 @@ row or baseline.
        57 proved equivalent, row 48 survived ``l2slice_starve`` (waived at
        the time)
      - ``scripts/mutants.py run --rows 31-77 --jobs 3``
+   * - 31 to 77, with 19 baselines and the proof of row 57, on this tree's
+       RTL before the arbiter testbench, beside a layout and a synthesis run
+     - 86.7 minutes (rows 54.4, baselines 30.4, proof 2.0): 44 killed, row
+       57 proved equivalent, row 48 survived ``l2slice_starve``
+     - ``scripts/mutants.py run --rows 31-77 --jobs 2``
    * - 48 with ``rr_arb_random``, on this tree
      - 8 seconds for the row, which was killed. The baseline passed
      - ``scripts/mutants.py run --rows 48 --jobs 1``
