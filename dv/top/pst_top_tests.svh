@@ -2273,6 +2273,7 @@ static task automatic run_test(string name);
     "ras_count": test_ras_count();
     "slow_read": test_slow_read();
     "wc_inv_sweep": test_wc_inv_sweep();
+    "s2_root_move": test_s2_root_move();
     default: begin
       fail({"unknown test ", name});
     end

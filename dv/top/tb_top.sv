@@ -930,6 +930,7 @@ module tb_top;
     `include "pst_top_tests_bound.svh"
     `include "pst_top_tests_spec.svh"
     `include "pst_top_tests_wc.svh"
+    `include "pst_top_tests_s2root.svh"
   endclass
 
 
