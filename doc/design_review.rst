@@ -673,11 +673,16 @@ than the rule.
        page with R2 is never written while the R1 walk may write, so the R1
        entry is the one kept. The fault is older than row 47.
      - medium
-     - Not fixed. The stage-2 root is in no tag, and the specification gives
-       no rule for a root change. The known-issues page lists it with two
-       fixes (the root in the tags, or a software rule on when to issue the
-       by-VMID).
-     - no test (listed in the known issues)
+     - The RTL is not changed. The interface specification (section Moving
+       a stage-2 root) now requires software to move a root only while no
+       lookup with the VMID is outstanding, then commit and issue
+       ``INV_S2_VMID``. Putting the root into the tags would remove the
+       rule, and is listed in the known issues.
+     - ``top2_s2_root_move`` (the root moved at 121 points over a cold
+       nested walk, breaking the rule: fails as listed, 236 of 242 trials
+       with an old-root frame after ``inv_done``) and
+       ``top2_s2_root_move_quiesced`` (the root moved after the answer, as
+       the rule requires: passes)
    * - 49
      - A miss with a new stage-2 root reaches S3 in the fill window of an
        MSHR of its page with the old root. The interface specification said
@@ -702,3 +707,98 @@ than the rule.
      - low
      - Not fixed. Listed in the known issues.
      - no proof (listed in the known issues)
+
+Findings from a read before release
+-----------------------------------
+
+These findings came from a read of the RTL, the testbench, the scripts and
+the documents before release 1.0, and from the tests written for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 52
+     - The top-level, walker and memory-port testbenches each had their own
+       AXI4 memory model, so a response-timing or fault knob added to one
+       did not reach the others, and the walker and memory-port tests ran on
+       models that the top-level tests never used.
+     - low
+     - One model, ``dv/tb/pst_tb_axi_mem.sv``, serves the top-level, walker,
+       memory-port, environment and netlist testbenches. The walker's held
+       channels, long latencies, response gaps, forced exclusive losses,
+       exclusive-only stalls and write-only poison became knobs of it, and
+       the memory-port testbench writes its words, poison, refusal and
+       contention marks into its store before reset. The other two models
+       are deleted.
+     - The walker unit tests, the memory-port unit tests and the top-level
+       tests on that model (``make test``)
+   * - 53
+     - The README held the check results, the CI times, the table of checks
+       and every known issue, so the measured results and the layout table
+       were hard to find.
+     - low
+     - The README keeps the block diagram, the features, how to run, the
+       measured results and the layout table. The rest is on Known issues
+       and check results, which the README links.
+     - ``README.md`` (about 150 lines)
+   * - 54
+     - ``make synth`` of the full-size design missed twice: with one module
+       per kind of unit and the speed script it was stopped after 95
+       minutes while mapping ``pst_pwc``, so no full-size timing exists.
+     - medium
+     - ``make synth`` synthesizes the two-core, two-slice layout build as
+       one design and times it unplaced at the slow corner, with the cell
+       count, the worst slack and the worst paths between units. The
+       full-size run stays a listed miss.
+     - ``make synth`` (Synthesis and layout, section Two-core build)
+   * - 55
+     - ``make synth`` failed only on negative slack, so a worst slack under
+       the 222 ps margin for unplaced timing was reported as met.
+     - low
+     - ``syn/synth.sh`` fails when the worst setup slack is under a tenth of
+       the clock period.
+     - ``make synth``
+   * - 56
+     - No test checked the pick order of ``pst_rr_arb``, so mutation row 48
+       (the pointer reset at every index but the last) survived and was
+       waived.
+     - low
+     - A unit testbench of the arbiter checks every pick against the order
+       given in Crossbar and L2 slices, at six sizes.
+     - ``rr_arb_random``, ``rr_arb_random_seed2``, ``rr_arb_long``; row 48
+       killed by ``rr_arb_random`` (``scripts/mutants.py run --rows 48``)
+   * - 57
+     - ``pst_walk_ctl`` still holds a ``default`` arm of the phase case that
+       no phase value reaches, the clear of ``w_ras_v`` at allocation, which
+       is already clear there, and the fill-flag clears on the stale exit
+       from the fill phase, which the next allocation repeats and which no
+       read sees before it.
+     - low
+     - Not changed. The ``default`` arm is the case's safe fallback and has
+       the only coverage waiver of the walker. The two clears change no
+       state that a test can observe. Listed in the known issues.
+     - no test (listed in the known issues)
+   * - 58
+     - ``l2slice_window`` reaches no join into a fill window held open by a
+       held fill: its held-fill case sees three joins refused after a
+       broadcast and none accepted.
+     - low
+     - Not changed. Listed in the known issues.
+     - no test (listed in the known issues)
+   * - 59
+     - A lookup of VMID 5 accepted under stage-2 root R1, outstanding while
+       the root moves to R2, is answered with R2's frame when a lookup under
+       R2 misses on the same page soon after ``inv_done``. The
+       specification said that a lookup keeps the context of its acceptance
+       cycle until it is answered.
+     - low
+     - The interface specification (section Moving a stage-2 root) says
+       that such a lookup can be answered with the new root's translation,
+       and the rule of that section keeps it from being outstanding.
+     - ``top2_s2_root_move`` (94 of 242 trials, fails as listed)

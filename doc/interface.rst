@@ -489,7 +489,8 @@ context.
 A lookup uses the context that is active in the cycle it is accepted, and
 that snapshot stays with the request until it is answered, through any walk it
 causes. A context write never affects a request that was accepted before the
-write took effect (see `Mode write and commit`_).
+write took effect (see `Mode write and commit`_), apart from the stage-2 root
+case of `Moving a stage-2 root`_.
 
 Each cached translation is tagged with its mode, VMID, tag ID, stage-1 root
 page, global flag and VPN at the entry's page size. A lookup hits an entry
@@ -1583,6 +1584,30 @@ shadow and its write takes effect directly. A mode write or a commit affects
 the lookups accepted from the cycle after the access phase of its APB
 transfer. Both active and shadow fields are 0 after reset, so each core
 starts in host native mode with ASID 0 and host root 0.
+
+Moving a stage-2 root
+~~~~~~~~~~~~~~~~~~~~~
+
+The stage-2 root is in no tag, so a translation made through a VM's old
+stage-2 root matches lookups under its new one until it is invalidated. A
+lookup keeps the root of its acceptance cycle through every walk it causes,
+including a walk that an invalidation restarts, so the block can write such
+a translation at any time before that lookup is answered. To move a VM to a
+new stage-2 root, you must therefore:
+
+1. stop every lookup with that VMID: each core that uses it leaves the VM's
+   context (by a mode write or a commit of another context), and every
+   lookup that the core made with the VMID has been answered;
+2. write the new root into ``S2ROOT_LO`` and ``S2ROOT_HI`` of each core
+   that will use the VMID, and commit it;
+3. issue ``INV_S2_VMID`` for the VMID and wait for its ``inv_done`` before
+   any core makes a lookup with the VMID.
+
+After that ``inv_done``, no lookup with the VMID returns a translation made
+through the old root. If a lookup with the VMID is outstanding when the root
+is committed, lookups under the new root can return translations of the old
+root after ``inv_done``, and that outstanding lookup can be answered with a
+translation of the new root.
 
 Register errors
 ~~~~~~~~~~~~~~~

@@ -80,6 +80,16 @@ weakness, with its reason.
 Failing tests, listed in ``dv/known_failures.txt`` so that they do not fail
 CI:
 
+- ``top2_s2_root_move`` moves a VM's stage-2 root on both cores while a
+  cold nested walk of that VMID is in flight, at 121 points over the walk,
+  and issues ``INV_S2_VMID`` after the commit. It breaks the rule of the
+  interface specification, section Moving a stage-2 root, and shows what
+  happens then: in 236 of 242 trials lookups under the new root return the
+  old root's frame after ``inv_done`` (also through a second guest page that
+  only the walk caches hold), and in 94 the lookup accepted before the
+  commit is answered with the new root's frame. The 6 trials whose
+  commit follows the first answer pass, and
+  ``top2_s2_root_move_quiesced``, which moves the root only then, passes.
 - ``top2_random_dupway`` (the two-core random test, seed 2007, 5,000 cycles)
   fails the random test's own check of at least three lookups per error page
   type, because 5,000 cycles give two. It was added because it held one
@@ -226,15 +236,14 @@ Design
 - A miss in the fill window that fails the held translation's permission
   check (a store to a clean page, say) walks without writing, so a later
   store pays one more walk.
-- The stage-2 root is in no TLB or walk-cache tag. A walk accepted before a
-  commit that moves a VM's stage-2 root, and restarted by the ``INV_S2_VMID``
-  that software issues after the commit, restarts with its old root and is
-  written after ``inv_done``, so later lookups with the new root can hit the
-  old root's translation. The specification gives no rule for a stage-2
-  root change, and no test builds the case (design review, row 48). Putting
-  the root into the tags, or a rule that software issues the by-VMID only
-  after every lookup accepted before the commit has been answered, would
-  close it.
+- The stage-2 root is in no TLB or walk-cache tag, so a VM's stage-2 root
+  can only be moved while no lookup with its VMID is outstanding, as the
+  interface specification requires (section Moving a stage-2 root). A user
+  may expect the by-VMID invalidation after the commit to be enough. It is
+  not: a lookup accepted before the commit keeps its old root through the
+  walk that the invalidation restarts, and that walk writes the old root's
+  translation into the L1, the L2 and the walk caches after ``inv_done``.
+  Putting the root into the tags would remove the rule.
 - An MSHR marked no-fill against another MSHR of its L2 tag opens no fill
   window, so while that other MSHR can still write, misses of the no-fill
   MSHR's own key walk again instead of joining. A fault, error or timeout

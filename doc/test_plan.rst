@@ -186,6 +186,11 @@ A feature whose row names no cover point is checked by its tests alone.
        into one way
      - ``l2slice_s2root_dup``
      -
+   * - A stage-2 root moved as Moving a stage-2 root requires: no
+       old-root translation after ``inv_done``
+     - ``top2_s2_root_move_quiesced``, and ``top2_s2_root_move`` (the root
+       moved with a lookup outstanding, a listed failure)
+     -
    * - A clear of an L2 set that meets a fill into the cleared way keeps
        the fill and removes the cleared entry
      - ``l2slice_fill_clear``, ``l2slice_fill_clear_hidden``,

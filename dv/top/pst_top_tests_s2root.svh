@@ -282,10 +282,11 @@ endtask
 static task automatic test_s2_root_move();
   int first_offset, last_offset, step, latency, walk_time;
   int answer;
+  bit quiesced = $test$plusargs("quiesced");
   int trial = 0;
   bit [47:0] ipa_base = new_ipa_chunk();
   bit [47:0] pa_base = new_pa_chunk();
-  if (!$value$plusargs("first_offset=%d", first_offset)) first_offset = 0;
+  if (!$value$plusargs("first_offset=%d", first_offset)) first_offset = -1;
   if (!$value$plusargs("last_offset=%d", last_offset)) last_offset = -1;
   if (!$value$plusargs("step=%d", step)) step = 8;
   if (!$value$plusargs("latency=%d", latency)) latency = 30;
@@ -308,7 +309,10 @@ static task automatic test_s2_root_move();
            latency, s2r_first_read - s2r_accept, walk_time, s2r_reads);
   if (s2r_reads != 24)
     fail($sformatf("lone cold nested walk made %0d reads, not 24", s2r_reads));
-  if (last_offset < 0) last_offset = walk_time + 16;
+
+  // Move the root only after the first answer when the run keeps the rule of Contexts
+  if (first_offset < 0) first_offset = quiesced ? walk_time + 1 : 0;
+  if (last_offset < 0) last_offset = quiesced ? walk_time + 129 : walk_time + 16;
 
   // Sweep the commit and the command over the walk, with and without lookups at inv_done
   $display("s2_root_move: commit and INV_S2_VMID from %0d to %0d cycles after acceptance, every %0d cycles",
@@ -333,5 +337,11 @@ static task automatic test_s2_root_move();
     $display("s2_root_move: %0d of %0d trials with a wrong answer, at offsets (e: with lookups at inv_done)%s",
              s2r_bad_points.size(), s2r_trials, text);
   end
-  if (s2r_restarted == 0) fail("no trial restarted the first walk, so the race was not reached");
+  if (quiesced) begin
+    if (s2r_trials == 0 || s2r_after_answer != s2r_trials)
+      fail($sformatf("%0d of %0d trials moved the root after the first answer, so not every trial kept the rule",
+                     s2r_after_answer, s2r_trials));
+  end else if (s2r_restarted == 0) begin
+    fail("no trial restarted the first walk, so the race was not reached");
+  end
 endtask
