@@ -269,6 +269,14 @@ Design
   (capacity only).
 - When a descriptor matches the walker's granted context in the grant cycle,
   no result or fill of that kind leaves in that cycle.
+- ``pst_walk_ctl`` keeps a ``default`` arm of its phase case that no phase
+  value reaches (the walker's only coverage waiver), a clear of ``w_ras_v``
+  at allocation, where it is already clear, and fill-flag clears on the
+  stale exit from the fill phase, which the next allocation repeats
+  (design review, row 57).
+- ``l2slice_window`` reaches no join into a fill window that a held fill
+  keeps open: in its held-fill case three joins are refused after a
+  broadcast and none is accepted (design review, row 58).
 - Parity detects single-bit flips. Two flips in one word go undetected.
 - An acknowledgment from an agent before the last descriptor of a batch (a
   breach of the unit contract) hangs that batch in ``pst_sdn``. The checker
