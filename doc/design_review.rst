@@ -112,9 +112,8 @@ First review
        ``l1tlb_dtlb_directed``. ``syn/synth.sh l2slice``: the slice meets
        timing with 269.4 ps at the slow corner, on RTL before the
        fill-window join (Synthesis and layout, section Results), and with
-       489.6 ps in ``make synth`` of the two-core build, on the RTL with the
-       three-cycle walk-cache lookup (Synthesis and layout, section
-       Two-core build). The return notice path of 73.5 ps, under the 222 ps
+       493.2 ps in ``make synth`` of the two-core build on this tree's RTL
+       (Synthesis and layout, section Two-core build). The return notice path of 73.5 ps, under the 222 ps
        margin, was on the RTL before the S1 checks and is fixed (Synthesis
        and layout, section Timing findings)
    * - 10
@@ -477,7 +476,8 @@ design.
        read of the record are in the second, and the parity check, the
        answer, the clear and the error count work on a registered copy in
        the third. Rows 41 to 45 are the review of that change.
-     - ``make synth`` (230.0 ps worst slack, no failing endpoint)
+     - ``make synth`` (230.0 ps worst slack, no endpoint under the 222 ps
+       margin, on this tree's RTL)
    * - 37
      - An MSHR whose waiters hold six access-type and privilege kinds makes
        five faulting walks and then a translation. Each result costs three

@@ -50,7 +50,7 @@ figure is from.
      - on the earlier tree: 47.5 minutes (2,851 s) and 94.8 processor-minutes on ``taskset -c 0,1`` with ``nproc`` 2: test 2,847 s (43.5), formal 1,965 s (11.5), mutants 1,691 s (37.3), elab 793 s (1.8), lint 395 s (0.6), coverage 3 s (0.1), with other processes kept off those two cores. Not measured on this tree
      - ``.ci/run``
    * - slow-corner timing of the two-core build, unplaced
-     - 881,118 cells; setup met, worst slack 230.0 ps, no endpoint under the 222 ps margin; worst path between units 555.0 ps (on the RTL before the walker's clear task and the L2 hit check's shared permission function, both proved equivalent for every input a TLB sends, before a failed L2 permission check cleared every matching way, and before the no-fill rule on the L2 tag)
+     - on this tree's RTL: 879,642 cells; setup met, worst slack 230.0 ps, no endpoint under the 222 ps margin; worst path between units 555.5 ps
      - ``make synth`` (outside CI), see Synthesis and layout, section Two-core build
    * - slow-corner timing, unplaced, every unit at layout size
      - every unit met the 222 ps margin on earlier RTL; the least was ``pst_pwc`` with 226.7 ps. Not rerun on this tree
@@ -222,7 +222,7 @@ Design
 - The fill-window changes of the L2 slice (the per-way fill mark before the
   S2 clear, and the permission check and epoch compare of held translations
   in the S3 MSHR match) are timed only unplaced in the two-core ``make
-  synth`` (533.6 ps of slack in the slice). ``syn/synth.sh l2slice`` was
+  synth`` (493.2 ps of slack in the slice, on this tree's RTL). ``syn/synth.sh l2slice`` was
   not run again.
 - The clear-against-fill slice tests (``l2slice_fill_clear`` and its
   hidden-hit, corrupt-entry, probe and sweep variants) have no fill that may

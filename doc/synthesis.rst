@@ -424,15 +424,14 @@ Two-core build
 ``NUM_CORES=2``, ``NUM_SLICES=2``, ``NUM_WALKERS=8``) as one design, maps it
 to ASAP7 with the area script and times it unplaced at the slow corner. It
 fails when the worst setup slack is under the 222 ps margin, not only when
-it is negative. The
-figures below were measured on the RTL with the three-cycle walk-cache
-lookup (``PWC_LAT`` of 3). Four later changes were not synthesized:
-
-* the per-walk clears of ``pst_walk_ctl`` in one task,
-* the shared permission function in the L2 hit check of ``pst_l2_check``,
-* the clear of every matching way when an L2 hit fails its permission check
-  in ``pst_l2slice``,
-* the no-fill rule on the L2 tag in ``pst_l2_mshr``.
+it is negative. The unit table, the worst path and the paths between units
+below come from a ``make synth`` run of this tree's RTL. The register slacks
+of the walk-cache lookup come from an earlier run, on the RTL with the
+three-cycle walk-cache lookup (``PWC_LAT`` of 3) but before four later
+changes: the per-walk clears of ``pst_walk_ctl`` in one task, the shared
+permission function in the L2 hit check, the clear of every matching way
+when an L2 hit fails its permission check, and the no-fill rule on the L2
+tag. That run gave 881,118 cells and the same worst slack.
 
 Elaboration builds one module per kind of unit, so the two DTLBs, the two
 ITLBs and the two slices share their modules.
@@ -452,46 +451,46 @@ its logic counts as ``(top level)``.
      - Worst slack (ps)
    * - ``pst_l1tlb`` (DTLB, ITLB)
      - 4
-     - 383,806
+     - 382,140
      - 45,474
      - 0
      - 0
-     - 354.1 (DTLB), 826.7 (ITLB)
+     - 372.5 (DTLB), 809.4 (ITLB)
    * - ``pst_pwc``
      - 1
-     - 179,336
+     - 179,169
      - 28,955
      - 0
      - 0
      - 230.0
    * - ``pst_l2slice``
      - 2
-     - 150,174
+     - 149,728
      - 16,282
      - 48
      - 0
-     - 489.6
+     - 493.2
    * - ``pst_walk``
      - 1
-     - 130,584
+     - 130,943
      - 21,775
      - 0
      - 0
-     - 650.0
+     - 650.2
    * - ``pst_xbar``
      - 1
      - 10,636
      - 1,773
      - 0
      - 0
-     - 698.2
+     - 708.1
    * - ``pst_adupd``
      - 1
-     - 9,705
+     - 10,060
      - 1,573
      - 0
      - 0
-     - 827.6
+     - 783.8
    * - ``pst_ras``
      - 1
      - 7,022
@@ -508,11 +507,11 @@ its logic counts as ``(top level)``.
      - 905.0
    * - ``pst_axi``
      - 1
-     - 3,254
+     - 3,343
      - 447
      - 0
      - 0
-     - 829.1
+     - 746.2
    * - ``(top level)``, with ``pst_sdn``
      - 1
      - 1,345
@@ -522,7 +521,7 @@ its logic counts as ``(top level)``.
      - 1,327.3
    * - Total
      -
-     - 881,118
+     - 879,642
      - 117,778
      - 48
      - 0
@@ -533,14 +532,14 @@ no endpoint of the 121,849 timed is under the 222 ps margin. The worst path
 is in the S1WC replacement logic of ``pst_pwc``: from
 ``u_pwc/u_s1wc/pwc_touched[63]`` through the fold of the touches into the
 not-recently-used bits, the victim choice over 64 entries and the fill
-enable, to the data flops of entry 1 (arrival 1,918.6 ps). It meets the
-margin by 8.0 ps. The three-cycle lookup did not change this logic.
+enable, to the data flops of entry 1. It meets the margin by 8.0 ps. The
+three-cycle lookup did not change this logic.
 
 The lookup stages that failed setup by 100.1 ps when the lookup took two
 cycles now have room. The slacks below are the worst endpoint of each
-register over the three stores. They were read from the netlist of this
-``make synth`` run with OpenSTA's ``report_checks``, run outside the script
-with the libraries, SDC and reset exception of ``syn/sta.sh``.
+register over the three stores. They were read from the netlist of the
+earlier ``make synth`` run with OpenSTA's ``report_checks``, run outside the
+script with the libraries, SDC and reset exception of ``syn/sta.sh``.
 
 .. list-table::
    :header-rows: 1
@@ -568,12 +567,12 @@ with the libraries, SDC and reset exception of ``syn/sta.sh``.
 
 No path between units is under the 222 ps margin. The ten worst crossing
 endpoints all come from the shootdown broadcast descriptor in ``pst_sdn``
-(flattened into the top level) and end in the data flops of one NTLB entry
-of ``pst_pwc``. ``worst_10_exact`` is ``yes``, so every other crossing
-endpoint has at least 556.2 ps of slack, among them the L1 to crossbar,
-slice to crossbar notice, walker to walk cache and walker to AXI and update
-engine paths, except where a path from a block port hides one (see Port
-budgets).
+(flattened into the top level) and end in the data flops of S1WC entry 0 of
+``pst_pwc``, with 555.5 ps of slack each. ``worst_10_exact`` is ``yes``, so
+every other crossing endpoint has at least 555.5 ps of slack, among them the
+L1 to crossbar, slice to crossbar notice, walker to walk cache and walker to
+AXI and update engine paths, except where a path from a block port hides one
+(see Port budgets).
 
 .. list-table::
    :header-rows: 1
@@ -582,39 +581,15 @@ budgets).
    * - Slack (ps)
      - Start (``(top level)``, ``pst_sdn``)
      - End (``u_pwc``)
-   * - 555.0
-     - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[0][98]``
-   * - 555.0
-     - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[0][97]``
-   * - 555.0
-     - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[0][96]``
-   * - 555.8
-     - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[0][574]``
-   * - 555.8
-     - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[0][573]``
-   * - 555.8
-     - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[0][572]``
-   * - 555.8
-     - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[0][571]``
-   * - 555.8
-     - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[0][569]``
-   * - 555.8
-     - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[0][570]``
-   * - 556.2
-     - ``u_sdn.bc_desc[3]``
-     - ``u_pwc/u_ntlb/pwc_entry[0][568]``
+   * - 555.5
+     - ``u_sdn.bc_desc[4]``
+     - ``u_pwc/u_s1wc/pwc_entry[0]`` bits 86, 89, 115, 117, 119, 137, 138,
+       139, 140 and 144
 
-``make synth`` took 36 minutes 11 seconds at 2.93 GB peak on a machine
-shared with other builds, and exits with 0.
+``make synth`` took about 75 minutes on this tree beside two layouts and a
+mutation run (36 minutes 11 seconds at 2.93 GB peak in the earlier run), and
+exits with 0. That run predates the 222 ps margin check of
+``syn/synth.sh``, and its worst slack of 230.0 ps passes that check.
 
 Full-size build
 ~~~~~~~~~~~~~~~
