@@ -674,15 +674,17 @@ than the rule.
        entry is the one kept. The fault is older than row 47.
      - medium
      - The RTL is not changed. The interface specification (section Moving
-       a stage-2 root) now requires software to move a root only while no
-       lookup with the VMID is outstanding, then commit and issue
-       ``INV_S2_VMID``. Putting the root into the tags would remove the
-       rule, and is listed in the known issues.
+       a stage-2 root) now gives the move as a table edit: commit the new
+       root, write the old root table not present, then issue
+       ``INV_S2_VMID``, or drain the VMID's lookups where the old table
+       cannot be cleared. Rows 60 to 66 are the review of that rule.
+       Putting the root into the tags would remove the rule, and is listed
+       in the known issues.
      - ``top2_s2_root_move`` (the root moved at 121 points over a cold
-       nested walk, breaking the rule: fails as listed, 236 of 242 trials
-       with an old-root frame after ``inv_done``) and
-       ``top2_s2_root_move_quiesced`` (the root moved after the answer, as
-       the rule requires: passes)
+       nested walk with neither the table edit nor the drain: fails as
+       listed, 236 of 242 trials with an old-root frame after
+       ``inv_done``), ``top2_s2_root_move_clear`` (the table edit) and
+       ``top2_s2_root_move_quiesced`` (the drain)
    * - 49
      - A miss with a new stage-2 root reaches S3 in the fill window of an
        MSHR of its page with the old root. The interface specification said
@@ -799,6 +801,90 @@ the documents before release 1.0, and from the tests written for it.
        cycle until it is answered.
      - low
      - The interface specification (section Moving a stage-2 root) says
-       that such a lookup can be answered with the new root's translation,
-       and the rule of that section keeps it from being outstanding.
+       that a lookup outstanding at the command can end with the old root's
+       translation, the new root's translation or a stage-2 fault.
      - ``top2_s2_root_move`` (94 of 242 trials, fails as listed)
+
+Review of the rule for moving a stage-2 root
+--------------------------------------------
+
+The rule for moving a stage-2 root (row 48) was reviewed from the
+requirements and the specification only. The cases worked through were an L2
+write, walk-cache fills and an L1 fill still on their way after the last
+answer, fill-window joins, MSHR waiters, park-queue replays and miss-queue
+merges, walk-cache coverage of the by-VMID command, host-mode and stage-2-off
+cores with the same VMID, global pages, 2 MiB and 1 GiB pages split
+differently under the two roots, another invalidation at the same time,
+scrub and parity recovery, and the order of commits across cores. Rows 60 to
+66 could be shown against the first form of the rule, which asked software
+to drain the VMID's lookups before the commit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 60
+     - A lookup outstanding across the move gets an old-root translation
+       written after ``inv_done``, which the requirement that no port returns
+       a translation built from a covered entry after completion forbids
+       without exception. The drain rule made this a software duty instead
+       of keeping the requirement.
+     - high
+     - The move is now a table edit followed by its invalidation: the old
+       root table is written not present before ``INV_S2_VMID``, so a walk
+       with the old root that runs after the command ends with a stage-2
+       fault, and the requirement holds as worded. The drain stays only as
+       the alternative where the old root table cannot be cleared.
+     - ``top2_s2_root_move_clear`` (the old root cleared before the command
+       at every point of the walk)
+   * - 61
+     - Software cannot carry out the drain: no register reports outstanding
+       lookups, and the answer-time bound at reset values is 0.39 s for a
+       fetch and 1.58 s for a data lookup.
+     - high
+     - The specification says that the requester tracks its own outstanding
+       lookups, and the table-edit sequence needs no drain.
+     - ``top2_s2_root_move_quiesced`` (the drain, the root moved after the
+       answer)
+   * - 62
+     - A VMID given to another VM while a walk of the old VM runs: the
+       command restarts the walk with the old VM's tables, and a global
+       translation that it writes after ``inv_done`` is hit by the new VM.
+     - high
+     - The specification (Reusing a VMID) asks software to make the old
+       VM's tables unusable, or to drain, before ``INV_S2_VMID``.
+     - no test (listed in the known issues)
+   * - 63
+     - The step that commits the new root on each core that will use the
+       VMID cannot be followed on a core that runs another VM, and a core
+       that left the VM by a mode write re-enters with the old root.
+     - medium
+     - The step now asks for the commit in host native mode or as part of
+       the switch into the VM, and says that a mode write alone is not
+       enough.
+     - no test (documents only)
+   * - 64
+     - The rule stopped every lookup with the VMID, including host-mode
+       lookups (VMID read as 0) and stage-2-off lookups, which do not use
+       the stage-2 root.
+     - low
+     - The rule names guest nested lookups only.
+     - no test (documents only)
+   * - 65
+     - Where requests meet had no row for a root move, and its mode-write
+       row said that old lookups finish with their context.
+     - low
+     - A row for the root move, and the mode-write row points to it.
+     - no test (documents only)
+   * - 66
+     - A walk that ended with ``TIMEOUT`` can still have reads and exclusive
+       writes to the old tables on the bus after ``inv_done``.
+     - low
+     - The specification says to reuse the old table pages only after the
+       memory has answered those accesses when a walk timeout was counted.
+     - no test (documents only)

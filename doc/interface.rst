@@ -1397,8 +1397,11 @@ that completed before the request was accepted.
        cannot cover may be installed or dropped.
    * - Mode write or commit against lookups and walks in flight
      - Lookups accepted up to and including the access-phase cycle of the
-       APB write use the old context, and their walks finish with it.
-       Lookups accepted from the next cycle use the new context.
+       APB write use the old context, and their walks finish with it, except
+       as `Moving a stage-2 root`_ states. Lookups accepted from the next
+       cycle use the new context.
+   * - Stage-2 root move against lookups and walks in flight
+     - As `Moving a stage-2 root`_ states.
    * - Table edit against a walk and its updates
      - Until software's invalidation of the edited entry completes, a walk
        may return the old or the new translation. A changed descriptor seen
@@ -1589,25 +1592,58 @@ Moving a stage-2 root
 ~~~~~~~~~~~~~~~~~~~~~
 
 The stage-2 root is in no tag, so a translation made through a VM's old
-stage-2 root matches lookups under its new one until it is invalidated. A
-lookup keeps the root of its acceptance cycle through every walk it causes,
-including a walk that an invalidation restarts, so the block can write such
-a translation at any time before that lookup is answered. To move a VM to a
-new stage-2 root, you must therefore:
+stage-2 root matches guest nested lookups (mode 1) under the new root until
+it is invalidated. A lookup keeps the root of its acceptance cycle through
+every walk it causes, including a walk that an invalidation restarts and a
+request that an L1 sends again after a dropped fill. A root move is
+therefore a table edit followed by its invalidation:
 
-1. stop every lookup with that VMID: each core that uses it leaves the VM's
-   context (by a mode write or a commit of another context), and every
-   lookup that the core made with the VMID has been answered;
-2. write the new root into ``S2ROOT_LO`` and ``S2ROOT_HI`` of each core
-   that will use the VMID, and commit it;
-3. issue ``INV_S2_VMID`` for the VMID and wait for its ``inv_done`` before
-   any core makes a lookup with the VMID.
+1. Give each core that will use the VMID the new root. Write ``S2ROOT_LO``
+   and ``S2ROOT_HI`` and commit them while the core is in host native mode
+   or as part of its switch into the VM. A core that left the VM by a mode
+   write still holds the old root, so a mode write back to mode 1 alone is
+   not enough. The order of the commits across cores is free.
+2. Make the old root unusable. Write every valid entry of the old root
+   table not present, and make sure that the writes have reached memory. A
+   core that still runs the VM under the old root takes stage-2 faults from
+   then on.
+3. Issue ``INV_S2_VMID`` for the VMID and wait for its ``inv_done``.
 
-After that ``inv_done``, no lookup with the VMID returns a translation made
-through the old root. If a lookup with the VMID is outstanding when the root
-is committed, lookups under the new root can return translations of the old
-root after ``inv_done``, and that outstanding lookup can be answered with a
-translation of the new root.
+After that ``inv_done``, no guest nested lookup with the VMID accepted in a
+later cycle returns a translation made through the old root, by the rule of
+`Handshake`_, because step 2 edited the table that those translations came
+from. A lookup that was outstanding at the command ends with the old root's
+translation, the new root's translation or a stage-2 fault.
+
+Step 2 needs an old root table that no other VMID uses. Where it cannot be
+cleared, a drain replaces it: before step 3, every core that used the VMID
+has left its context, and every guest nested lookup that the core made with
+the VMID has been answered, including lookups whose answers it will discard
+after a pipeline flush. The block reports no outstanding lookups, so the
+requester must track them by its own request IDs. If the old root table is
+still valid and a guest nested lookup with the old root is outstanding when
+the command is accepted, or is accepted after it on a core that has not
+committed, lookups under the new root can return the old root's translations
+after ``inv_done``, and that lookup can be answered with the new root's
+translation.
+
+Lookups in host native mode and in guest mode with stage 2 off use no
+stage-2 root and need not stop. After ``inv_done`` the block reads no table
+through the old root, apart from the reads and exclusive writes that walks
+ended with ``TIMEOUT`` still have on the bus (see `Walk timeout`_). If RAS
+class 4 counted a walk timeout during the move, reuse the old table pages
+only after the memory has answered those accesses.
+
+Reusing a VMID
+~~~~~~~~~~~~~~
+
+Before you give a VMID to another VM, make the old VM's tables unusable in
+the same way (in mode 1 its stage-2 root table, in mode 2 the guest tables
+that its walks start from) or drain its lookups, then issue ``INV_S2_VMID``
+and wait for its ``inv_done``. Type 7 removes the entries of both guest
+modes. Without this, a walk of the old VM that the command restarts reads
+the old VM's tables after ``inv_done``, and a global translation that it
+writes is hit by the new VM's lookups whatever their PCID and root.
 
 Register errors
 ~~~~~~~~~~~~~~~

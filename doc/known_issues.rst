@@ -82,14 +82,15 @@ CI:
 
 - ``top2_s2_root_move`` moves a VM's stage-2 root on both cores while a
   cold nested walk of that VMID is in flight, at 121 points over the walk,
-  and issues ``INV_S2_VMID`` after the commit. It breaks the rule of the
-  interface specification, section Moving a stage-2 root, and shows what
-  happens then: in 236 of 242 trials lookups under the new root return the
-  old root's frame after ``inv_done`` (also through a second guest page that
-  only the walk caches hold), and in 94 the lookup accepted before the
-  commit is answered with the new root's frame. The 6 trials whose
-  commit follows the first answer pass, and
-  ``top2_s2_root_move_quiesced``, which moves the root only then, passes.
+  and issues ``INV_S2_VMID`` after the commit, with neither the table edit
+  nor the drain that the interface specification asks for (section Moving
+  a stage-2 root). It shows what happens then: in 236 of 242 trials lookups
+  under the new root return the old root's frame after ``inv_done`` (also
+  through a second guest page that only the walk caches hold), and in 94
+  the lookup accepted before the commit is answered with the new root's
+  frame. The 6 trials whose commit follows the first answer pass.
+  ``top2_s2_root_move_clear`` (the table edit) and
+  ``top2_s2_root_move_quiesced`` (the root moved after the answer) pass.
 - ``top2_random_dupway`` (the two-core random test, seed 2007, 5,000 cycles)
   fails the random test's own check of at least three lookups per error page
   type, because 5,000 cycles give two. It was added because it held one
@@ -237,13 +238,17 @@ Design
   check (a store to a clean page, say) walks without writing, so a later
   store pays one more walk.
 - The stage-2 root is in no TLB or walk-cache tag, so a VM's stage-2 root
-  can only be moved while no lookup with its VMID is outstanding, as the
-  interface specification requires (section Moving a stage-2 root). A user
-  may expect the by-VMID invalidation after the commit to be enough. It is
-  not: a lookup accepted before the commit keeps its old root through the
-  walk that the invalidation restarts, and that walk writes the old root's
-  translation into the L1, the L2 and the walk caches after ``inv_done``.
-  Putting the root into the tags would remove the rule.
+  is moved by a table edit (the old root table written not present before
+  ``INV_S2_VMID``) or, where the old table cannot be cleared, by draining
+  every guest nested lookup of the VMID first (interface specification,
+  section Moving a stage-2 root). The block reports no outstanding lookups
+  for the drain, so the requester must track them. A user may expect the
+  by-VMID invalidation after the commit to be enough. It is not: a lookup
+  accepted before the commit keeps its old root through the walk that the
+  command restarts, and that walk writes the old root's translation into
+  the L1, the L2 and the walk caches after ``inv_done``. Reusing a VMID
+  needs the same care (section Reusing a VMID), and no test builds that
+  case. Putting the root into the tags would remove the rule.
 - An MSHR marked no-fill against another MSHR of its L2 tag opens no fill
   window, so while that other MSHR can still write, misses of the no-fill
   MSHR's own key walk again instead of joining. A fault, error or timeout

@@ -188,8 +188,9 @@ A feature whose row names no cover point is checked by its tests alone.
      -
    * - A stage-2 root moved as Moving a stage-2 root requires: no
        old-root translation after ``inv_done``
-     - ``top2_s2_root_move_quiesced``, and ``top2_s2_root_move`` (the root
-       moved with a lookup outstanding, a listed failure)
+     - ``top2_s2_root_move_clear`` (the old root table cleared before the
+       command), ``top2_s2_root_move_quiesced`` (the root moved after the
+       answer), and ``top2_s2_root_move`` (neither, a listed failure)
      -
    * - A clear of an L2 set that meets a fill into the cleared way keeps
        the fill and removes the cleared entry

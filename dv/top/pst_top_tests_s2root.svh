@@ -81,6 +81,9 @@ endfunction
 
 // Results of the sweep
 static int s2r_trials = 0;
+static bit s2r_clear = 0;
+static int s2r_first_fault = 0;
+static int s2r_first_new = 0;
 static int s2r_before_read = 0;
 static int s2r_restarted = 0;
 static int s2r_unrestarted = 0;
@@ -192,6 +195,12 @@ static task automatic s2r_trial(int trial, int offset, bit early, bit [47:0] ipa
   // Commit R1 on both cores, then raise the command
   while (s2r_cycle < s2r_accept + 48'(offset)) @(negedge clk);
   for (int c = 0; c <= c1; c++) reg_write(core_reg(c, CORE_COMMIT), 1);
+
+  // Make the old root unusable before the command, as Moving a stage-2 root asks
+  if (s2r_clear)
+    for (int w = 0; w < 512; w++)
+      if (mem.peek({n.s2root, 12'h000} + 48'(w * 8)) != 0)
+        build.set_word({n.s2root, 12'h000} + 48'(w * 8), 64'd0, FMT_HOST);
   inv_seq = invalidate_nb(s2r_inv_core, INV_S2_VMID, 0, 0, vmid);
   wait_inv(inv_seq);
   @(negedge clk);
@@ -239,10 +248,19 @@ static task automatic s2r_trial(int trial, int offset, bit early, bit [47:0] ipa
   foreach (late_seq[k])
   if (!s2r_check(late_seq[k], late_what[k], late_va[k], pa_new, pa_old, "R1", "R0")) wrong++;
 
-  // The first lookup was accepted under R0
-  first_ok = s2r_check(first, $sformatf("trial %0d offset %0d: first lookup, accepted under R0", trial,
-                                        offset), x + 48'h18, pa_old, pa_new, "R0", "R1");
-  if (!first_ok) s2r_first_wrong++;
+  // The first lookup was accepted under R0. With the old root cleared it can
+  // also end with the new root's frame or a fault.
+  first_ok = 1;
+  if (s2r_clear && seq_rsp.exists(first) && seq_rsp[first].status == STATUS_FAULT) begin
+    s2r_first_fault++;
+  end else if (s2r_clear && seq_rsp.exists(first) && seq_rsp[first].status == STATUS_OK &&
+               seq_rsp[first].pa == (pa_new | 48'h18)) begin
+    s2r_first_new++;
+  end else begin
+    first_ok = s2r_check(first, $sformatf("trial %0d offset %0d: first lookup, accepted under R0",
+                                          trial, offset), x + 48'h18, pa_old, pa_new, "R0", "R1");
+    if (!first_ok) s2r_first_wrong++;
+  end
 
   // Place the command on the first walk
   s2r_trials++;
@@ -298,6 +316,7 @@ static task automatic test_s2_root_move();
   u_mem.ready_percent = 100;
   s2r_port = 1;
   s2r_inv_core = (NUM_CORES > 1) ? 1 : 0;
+  s2r_clear = $test$plusargs("clear_old_root");
   s2r_on = 1;
   fork
     s2r_monitor();
@@ -331,6 +350,9 @@ static task automatic test_s2_root_move();
            s2r_old_after);
   $display("s2_root_move: %0d lookups with R1 returned another answer than the R1 frame, the first lookup under R0 another answer than the R0 frame in %0d trials, %0d stimulus errors",
            s2r_wrong_lookups, s2r_first_wrong, s2r_stimulus_errors);
+  if (s2r_clear)
+    $display("s2_root_move: old root cleared before the command; the first lookup ended with a fault in %0d trials and with the R1 frame in %0d",
+             s2r_first_fault, s2r_first_new);
   if (s2r_bad_points.size() > 0) begin
     string text = "";
     foreach (s2r_bad_points[k]) text = {text, " ", s2r_bad_points[k]};

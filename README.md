@@ -7,6 +7,9 @@ mode with nested x86-64 guest tables over a four-level host stage 2, and in
 guest mode with stage 2 off. It is written in Verilog-2005 and runs on one
 clock (450 MHz target in ASAP7) and one active-low asynchronous reset.
 
+This is release 1.0. The figures below come from runs of this tree, apart
+from the `walk` layout row, as said under the layout table.
+
 ```
  lookup ports (3 per core)                        invalidation ports
      |        ^ responses                             |      ^ inv_done
@@ -121,7 +124,8 @@ cores, 4 slices, 8 walkers).
 | answers of the two-core random test, per run of about 200,000 cycles | none | 52,101 to 90,311 | `top2_random`, `_b`, `_c`, `_d` |
 
 The walk figures are measured with the accessed bits and access flags of the
-benchmark's tables set in advance, as the interface specification states, so those
+benchmark's tables set in advance, as the interface specification states
+(section Performance targets), so those
 walks issue no updates. With those bits clear, so that walks issue hardware
 updates, `top_perf_walk` measures 1.63 walks per 100 cycles. That is not the
 target's condition.
@@ -144,9 +148,11 @@ BC the fast corner, all routed with no DRC or antenna violation):
 
 Each row is measured by `syn/pnr.sh <unit>`, which `make pnr` runs for
 every unit. The `walk` row is of the walker before its answer pipelines grew
-by one stage with the three-cycle walk-cache lookup, and
-`l1tlb` (the DTLB with both ports) and `l2slice` have no finished layout
-(synthesis guide, Layout results).
+by one stage with the three-cycle walk-cache lookup and before its per-walk
+clears moved into one task. A run on this tree's walker reached global
+routing with 230.7 ps of setup slack at WC. `l1tlb` (the DTLB with both
+ports) and `l2slice` have no finished layout (Synthesis and layout, section
+Layout results).
 
 ## Known issues
 
