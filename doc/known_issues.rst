@@ -146,6 +146,10 @@ Timing, synthesis and layout
   machine. After global routing its setup slack at WC was only 11.7 ps, on
   the path from the broadcast descriptor input ``sdn_bc_desc`` into an L1
   slot's answer register, so routed parasitics may turn it negative.
+  Registering the fill check's verdict on a descriptor of the fill cycle,
+  and applying it in the next cycle, would take the descriptor off this
+  path. That change is not in this release. Both attempts are on this
+  tree's L1 RTL (``syn/pnr.sh l1tlb``).
 - ``l2slice`` has not been laid out, because it needs the machine to itself
   for its route. The reduced slice (54,957 cells) stays above the
   40,000-cell guide, because its own level and its eight way checks do not
