@@ -150,10 +150,14 @@ Timing, synthesis and layout
   and applying it in the next cycle, would take the descriptor off this
   path. That change is not in this release. Both attempts are on this
   tree's L1 RTL (``syn/pnr.sh l1tlb``).
-- ``l2slice`` has not been laid out, because it needs the machine to itself
-  for its route. The reduced slice (54,957 cells) stays above the
-  40,000-cell guide, because its own level and its eight way checks do not
-  shrink with the MSHR count, and only six 4 KiB ways have been tested.
+- ``l2slice`` has no finished layout (``syn/pnr.sh l2slice``). Its best
+  attempt reached global routing with 65,696 cells and 139.7 ps of setup
+  slack at WC, and then waited for the 20.7 GB that its detailed route
+  needs, which is the whole machine, until the machine shut down. A second
+  attempt at a lower utilization stopped in detailed placement. The reduced
+  slice stays above the 40,000-cell guide, because its own level and its
+  eight way checks do not shrink with the MSHR count, and only six 4 KiB
+  ways have been tested.
 - The ``itlb`` layout (37,163 cells) meets setup at the slow corner by
   222.5 ps and hold at the fast corner by 1.8 ps. Its route waited about an
   hour for memory while other builds ran, and the flow took 154 minutes.

@@ -958,7 +958,16 @@ The other units have no finished layout:
        The first attempt was stopped in detailed routing when the machine
        shut down.
    * - ``l2slice``
-     - not run
+     - ``NUM_CORES=2``, ``NUM_MSHRS=4``, ``NUM_WAITERS=8``. The first attempt,
+       at the ``CORE_UTILIZATION`` of 40 in ``syn/config.mk``, reached global
+       routing with 65,696 cells and 16,810.2 um2 (8,142.5 um2 of standard
+       cells and 24 macros), with 139.7 ps of setup and 5.0 ps of hold slack
+       at WC at that stage. It then waited for the 20.7 GB of free memory
+       that ``syn/pnr.sh`` asks for a route of that size, which needs the
+       machine to itself, and was lost when the machine shut down. The
+       second attempt, at a ``CORE_UTILIZATION`` of 30 for this unit alone,
+       stopped in detailed placement, which could not place 5 of 56,421
+       cells (DPL-0036). That setting was not kept.
 
 Netlist checks
 --------------
