@@ -21,27 +21,37 @@ Parameters
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 12 12 56
+   :widths: 18 10 10 22 40
 
    * - Parameter
      - Full build
      - Layout build
+     - Legal values
      - Meaning
    * - ``NUM_CORES``
      - 8
      - 2
+     - 2 to 8
      - Cores, each with three lookup ports and one invalidation port
    * - ``NUM_SLICES``
      - 4
      - 2
-     - L2 TLB slices (a power of two)
+     - 2 or 4
+     - L2 TLB slices
    * - ``NUM_WALKERS``
      - 8
      - 8
+     - 2 to 8
      - Walk contexts that run concurrently
 
+The upper limits come from the core, slice and walk-context ID widths of
+``rtl/include/pst_defs.vh``. ``pst_top`` does not check its parameters, so
+you must keep them within these values. The top-level tests run the full and
+the layout build, and the walker's own tests also run two walk contexts.
+
 The layout build is the same RTL elaborated with ``NUM_CORES=2`` and
-``NUM_SLICES=2``, and ``make pnr`` places and routes it. In the tables below
+``NUM_SLICES=2``. ``make synth`` synthesizes it as one design and times
+it, and ``make pnr`` lays out its units one by one at reduced sizes. In the tables below
 ``NUM_PORTS`` is ``3 x NUM_CORES``.
 
 Ports
@@ -469,7 +479,8 @@ context.
      - host native
      - One stage in the host format
      - ASID
-     - host root (VMID and stage-2 root read as 0)
+     - host root (the context uses VMID 0 and no stage-2 root, whatever
+       its VMID and stage-2 root registers hold)
    * - 1
      - guest nested
      - x86-64 guest tables, then stage 2 in the host format under the VMID
@@ -1496,11 +1507,11 @@ Register map
    * - ``0x03C``
      - ``ERRLOG_CLEAR``
      - WO
-     - 
+     -
      - [0] writing 1 clears the error log
    * - ``0x040 + 4n``
      - ``COUNTn`` (n = 0 to 7)
-     - RO, write clears
+     - RO, write subtracts
      - 0
      - [31:0] saturating count of errors of RAS class n. Any write
        subtracts the value held in its access phase (see `RAS`_).

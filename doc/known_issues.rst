@@ -195,6 +195,13 @@ Timing, synthesis and layout
 Design
 ~~~~~~
 
+- The requirements ask for the single-page invalidation bound under four
+  lookups per cycle per core, but a core has three lookup ports. The bound
+  is measured with every lookup port of every core requesting in every cycle
+  (``top_perf_inv``), which is three lookups per core.
+- ``pst_top`` does not check its parameters. A value outside the legal
+  values of the interface specification (section Parameters) builds without
+  an error.
 - The answer-time bound is loose (about 12.3 million cycles for a data
   lookup in ``top_bound_stress``), because the L1 terms replace the crossbar
   hold time by ``T_L2``, so the monitor catches a lost or starved lookup, not
