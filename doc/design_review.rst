@@ -156,8 +156,9 @@ First review
      - ``syn/synth.sh`` per unit: in the first synthesis the DTLB alone was
        109,614 cells, the slice 67,175 and the walker 126,788, so the layout
        runs unit by unit at reduced sizes (Synthesis and layout, section
-       Layout decision). The current unit figures are in Synthesis and
-       layout, section Results. Nine units have a finished layout that
+       Layout decision). ``make synth`` maps the whole two-core,
+       two-slice build to 879,642 cells. The current unit figures are in
+       Synthesis and layout, section Results. Nine units have a finished layout that
        passes at both corners, the ``walk`` layout on earlier RTL, and
        ``l1tlb`` and ``l2slice`` have none (Synthesis and layout, section
        Layout results).
@@ -299,7 +300,7 @@ draft of the change and are closed in the specification as committed. Rows
      - The walk timeout also ends a walk whose read waits for an ID or for
        the port, and Walk timeout states ``T_end``.
      - ``axi_port_stall`` and the ARREADY half of ``walk_port_timeout``;
-       ``top_axi_stall`` fails (listed in the known issues). ``formal/walk``
+       ``top_axi_stall``, at a walk limit above a cold nested walk. ``formal/walk``
        tasks ``bound_one`` and ``bound_two`` prove the walker's answer bound
        without a depth bound at a walk limit of 16.
    * - 28
