@@ -10,8 +10,7 @@ finding below was fixed in the architecture as Penstemon-TLB architecture
 and Penstemon-TLB interface specification now describe it, except where the
 row gives a reason.
 
-The last column names the test or run that covers each finding. A row that
-says "test not yet landed" or "not yet run" has no result yet.
+The last column names the test or run that covers each finding.
 
 First review
 ------------
@@ -502,7 +501,7 @@ followed by a translation in one MSHR, a splintered result, a dropped write,
 a no-fill MSHR whose owner's write is then dropped, a hit hidden by a filter,
 parity errors, park-queue replays before and after the write, full MSHR,
 waiter and park tables, and the bound arithmetic. Rows 38 to 40 could be
-shown, and each was fixed after the RTL had landed in its first form.
+shown, and each was fixed after the RTL was first written.
 
 .. list-table::
    :header-rows: 1
@@ -547,7 +546,7 @@ shown, and each was fixed after the RTL had landed in its first form.
        against the fixed RTL and have not been run on the RTL before the
        fix.
    * - 40
-     - Crossbar and L2 slices and the change description gave different
+     - Crossbar and L2 slices and the RTL gave different
        rules: the document opened the window only for a 4 KiB write and let
        a new MSHR fill after a fault, while the RTL opens it for every whole
        translation and marks that MSHR no-fill. A model written from the
@@ -749,7 +748,8 @@ the documents before release 1.0, and from the tests written for it.
      - The README keeps the block diagram, the features, how to run, the
        measured results and the layout table. The rest is on Known issues
        and check results, which the README links.
-     - ``README.md`` (about 150 lines)
+     - the README (block diagram, features, how to run, measured results
+       and layout table)
    * - 54
      - ``make synth`` of the full-size design missed twice: with one module
        per kind of unit and the speed script it was stopped after 95

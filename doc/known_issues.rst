@@ -68,7 +68,7 @@ figure is from.
      - on this tree, 34 of 34 configurations give their expected result, 28.2 processor-minutes (1,571 s) on two threads on a loaded machine; ``slice_progress`` and ``slice_rtl_progress`` check progress with lookups of one context (Protocol models)
      - ``make model`` (outside CI)
    * - seed sweeps of the top-level random and race tests
-     - 1,103 runs on seeds from 3001 and 576 runs on seeds from 7001 pass, on RTL before the no-fill rule on the L2 tag (test plan, Seed sweeps)
+     - 1,103 runs on seeds from 3001 and 576 runs on seeds from 7001 pass, on RTL before the no-fill rule on the L2 tag (Test plan, section Seed sweeps)
      - ``scripts/seed_sweep.sh`` (outside CI)
 
 Known issues
@@ -108,7 +108,10 @@ Timing, synthesis and layout
 - The full-size design (``syn/synth.sh full``) has not been synthesized. With
   one module per kind of unit and the speed script it was stopped after 95
   minutes while mapping ``pst_pwc``, and it has not been run with the area
-  script, so no full-size figures exist.
+  script, so no full-size figures exist. A full-size DTLB alone maps to
+  112,578 cells, so the full-size design is estimated at well over one
+  million cells. The mapping of ``pst_pwc`` alone takes about an hour with
+  the flow's ABC script (``syn/synth.sh pwc``).
 - The search for paths between units in ``make synth`` keeps one path per
   endpoint for each set of unit pins, so it can miss a crossing path where a
   worse path from a block port reaches the same endpoint through the same
@@ -131,7 +134,8 @@ Timing, synthesis and layout
 - The ITLB's slack moved between synthesis runs of nearly the same RTL
   (504.6 ps in ``syn/synth.sh itlb``, 428.8 ps in an earlier run whose
   command is not recorded). The cause was not investigated.
-- Unit timing is on unplaced netlists, without wire delay or buffering.
+- Unit timing is on unplaced netlists, without wire delay or buffering,
+  and hold is checked only in layout.
 - The ``walk`` layout (40,900 cells, routed clean) is of the RTL with the
   two-cycle walk-cache lookup. The walker's answer pipelines grew by one
   stage with the three-cycle lookup, and that RTL has no finished layout.
@@ -207,7 +211,7 @@ Design
   hold time by ``T_L2``, so the monitor catches a lost or starved lookup, not
   a slow one. The L1 terms are derived from the RTL, not proven.
 - The ``9 * T_L2`` allowance per invalidation and corrupt entry of a data
-  lookup (design review row 32) is derived from the RTL and measured in one
+  lookup (Design review, row 32) is derived from the RTL and measured in one
   unit test (``l1tlb_dtlb_free_round``), not proven, and no top-level test
   comes near the widened bound.
 - The walker's held-update and update-timeout paths are reached only in the
@@ -216,7 +220,7 @@ Design
 - ``err_irq`` falls at the third clock edge after an ``IRQ_STATUS`` write that
   clears the last enabled class, one edge after an ``IRQ_ENABLE`` write would
   move it, because the clear reaches the status one cycle later. The
-  interface specification states this (section Registers).
+  interface specification states this (section Interrupt).
 - A read already in the memory port's two-entry address queue is not
   withdrawn by the walk timeout. It holds an AXI ID until its late response,
   as the interface specification states (section Walk timeout).
@@ -293,10 +297,10 @@ Design
   value reaches (the walker's only coverage waiver), a clear of ``w_ras_v``
   at allocation, where it is already clear, and fill-flag clears on the
   stale exit from the fill phase, which the next allocation repeats
-  (design review, row 57).
+  (Design review, row 57).
 - ``l2slice_window`` reaches no join into a fill window that a held fill
   keeps open: in its held-fill case three joins are refused after a
-  broadcast and none is accepted (design review, row 58).
+  broadcast and none is accepted (Design review, row 58).
 - Parity detects single-bit flips. Two flips in one word go undetected.
 - An acknowledgment from an agent before the last descriptor of a batch (a
   breach of the unit contract) hangs that batch in ``pst_sdn``. The checker
@@ -314,8 +318,8 @@ Verification
   cycles of margin each way, read from a run before the three-cycle
   walk-cache lookup, with no command that prints it), and ``top2_spec_ras_sdn`` bounds the error
   counters only from above in its invalidation rounds, because the
-  interface specification lets the event be raised or not (section Faults
-  and errors).
+  interface specification lets the event be raised or not (section Where
+  requests meet).
 - The crossbar and MSHR proofs vary only a few bits of each key, ID and
   record.
 - Each proof file of ``make formal`` and each run of ``scripts/mutants.py``

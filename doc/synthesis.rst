@@ -1100,39 +1100,7 @@ Walker broadcast into the fill arbiter (fixed)
 Known issues
 ------------
 
-* ``syn/config.mk`` reads the RTL as Verilog-2005, because slang otherwise
-  takes SystemVerilog keywords as reserved words.
-* The full-size synthesis did not finish (see Full-size build), so the
-  full-size cell counts, timing and paths between units are not measured.
-  It has not been run with the area script.
-* ``l1tlb`` and ``l2slice`` have no finished layout (see Layout
-  results), and the hold slack at BC of the finished units is 0.3 to 2.8 ps.
-* In ``make synth`` the S1WC replacement path of ``pst_pwc`` (touch bits,
-  victim choice, fill enable) clears the 222 ps margin by 8.0 ps only.
-* Port delays are taken from one flop's clock pin, so skew between that flop
-  and the others is left to the 50 ps uncertainty, and the neighbour's
-  insertion delay is assumed equal to the unit's own.
-* The reduced slice mapped to 54,957 cells on the RTL of the layout
-  decision, before the fill-window join (see Layout decision). That is above
-  the 40,000-cell guide, so its layout may take several hours and most of the
-  machine's memory.
-* A DTLB at full size is 112,578 cells (see Results). In the first unit
-  synthesis, on earlier RTL, it was 109,614 cells, 67,069 of them in
-  ``pst_l1_array``. With eight DTLBs and eight ITLBs the full-size design is
-  estimated at well over one million cells, although each kind of unit is
-  now mapped once.
-* Netlist timing has no wire delay and no buffering of high-fanout nets.
-  Hold is checked only in layout.
-* The mapping of ``pst_pwc`` takes about an hour with the flow's ABC
-  script (``syn/synth.sh pwc``), most of it in the S1WC store.
-* ``syn/synth.sh pwc`` (the speed script) was last run before the filled
-  bit and the three-cycle lookup, and met the margin by 4.7 ps (226.7 ps).
-* The module sharing of ``syn/synth.sh`` relies on an option that the slang
-  frontend marks experimental.
-* The netlist checks ran on earlier RTL, before the crossbar reset gate,
-  the walk-cache filled bit and every later RTL change, and
-  the pass of ``make netlist-test`` comes from a compile run outside the
-  script with the script's command, not from one run of the target (see
-  Netlist checks).
-* The full-size crossbar has not been timed, so the notice path between the
-  slice and the crossbar is checked on the two-core, two-slice netlist.
+The synthesis and layout issues of this tree (the full-size run, the
+unfinished layouts, the thin margins and the limits of the netlist checks)
+are listed with the others in Known issues and check results, section
+Timing, synthesis and layout.
