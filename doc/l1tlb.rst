@@ -542,8 +542,8 @@ the acceptance and the stage-1 port select into the error address register,
 and the same path is the second worst in the DTLB (406.3 ps). The descriptor
 match reaches only the response valid, the slot state and the array clears.
 
-Limitations
------------
+Corner cases
+------------
 
 A miss that reaches stage 2 in the fill cycle of its page, or in the cycle
 after it, replays instead of joining. After a translation the replay hits. After

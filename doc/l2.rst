@@ -726,8 +726,8 @@ When the limits hold, the induction decides first and SymbiYosys stops pdr.
 A failed ``abc pdr`` task ends as ERROR without a trace, because the witness
 conversion stops, so run the same harness in ``bmc`` mode to see the trace.
 
-Limitations
------------
+Corner cases
+------------
 
 A corrupt entry that is never read again stays until the scrub reaches it.
 Parity detects single-bit flips only. A miss that arrives after a fault or

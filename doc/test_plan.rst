@@ -162,12 +162,24 @@ A feature whose row names no cover point is checked by its tests alone.
      - Tests
      - Cover points
    * - L1 hit in two cycles on every lookup port
-     - ``l1tlb_*_random``, ``l1tlb_*_directed``, ``top_smoke``,
-       ``top2_smoke``, ``top_perf_l1``
+     - ``l1tlb_*_random``, ``l1tlb_dtlb_random_seed2``,
+       ``l1tlb_*_directed``, ``top_smoke``, ``top2_smoke``, ``top_perf_l1``
      - ``c_l1_hit_port0`` to ``c_l1_hit_port23``
+   * - L1 hits and fills meeting on one port, and a lookup accepted in the
+       cycle a fill replaces the entry it would hit
+     - ``l1tlb_dtlb_random_hot``, ``l1tlb_itlb_random_hot``,
+       ``l1tlb_dtlb_victim_hit``, ``l1tlb_itlb_victim_hit``
+     -
+   * - A freed L1 miss-queue entry goes to the oldest waiting miss, and a
+       batch that drops held fills or a corrupt entry that masks an older
+       replay's hit delays a parked data lookup by at most ``9 * T_L2``
+       per descriptor or corrupt entry
+     - ``l1tlb_dtlb_starve``, ``l1tlb_dtlb_free_round``
+     -
    * - Host native, guest nested and stage 2 off, every page size on both
        stages
-     - ``top_modes``, ``top2_modes``, ``walk_modes``, ``top_smoke``
+     - ``top_modes``, ``top2_modes``, ``walk_modes``, ``top_smoke``,
+       ``walk_table_attrs`` (guest table pages inside a stage-2 block)
      - ``c_status_translation``, ``c_size_4k``, ``c_size_2m``, ``c_size_1g``
    * - 1 GiB guest page over 4 KiB host pages
      - ``top_1g_over_4k``
@@ -175,7 +187,11 @@ A feature whose row names no cover point is checked by its tests alone.
    * - Merging misses, each waiter checked against the fill
      - ``top_merge_ld_st``, ``top_merge_user_sup``, ``top_merge_cores``,
        ``top2_merge_cores``, ``l2slice_merge``, ``l2slice_window``,
-       ``top2_l2_fill_window``, ``l1tlb_*_random``, ``top_random``
+       ``top2_l2_fill_window``, ``l1tlb_*_random``,
+       ``l1tlb_dtlb_random_seed2``, ``top_random``, and
+       ``l1tlb_dtlb_classjoin`` and ``l1tlb_itlb_classjoin`` (a supervisor
+       lookup merged behind a faulting user lookup makes exactly one
+       supervisor miss request)
      - ``c_miss_merge`` (hit by ``top_random`` and others, not by the
        ``top_merge_*`` tests, see below)
    * - A miss arriving around the end of another core's walk of its page
