@@ -199,9 +199,9 @@ Timing, synthesis and layout
 Design
 ~~~~~~
 
-- The requirements ask for the single-page invalidation bound under four
-  lookups per cycle per core, but a core has three lookup ports. The bound
-  is measured with every lookup port of every core requesting in every cycle
+- The interface specification (section Performance targets) gives the
+  single-page invalidation bound under four lookups per cycle per core, but
+  a core has three lookup ports. The bound is measured with every lookup port of every core requesting in every cycle
   (``top_perf_inv``), which is three lookups per core.
 - ``pst_top`` does not check its parameters. A value outside the legal
   values of the interface specification (section Parameters) builds without

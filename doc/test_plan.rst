@@ -190,8 +190,8 @@ A feature whose row names no cover point is checked by its tests alone.
        ``top2_l2_fill_window``, ``l1tlb_*_random``,
        ``l1tlb_dtlb_random_seed2``, ``top_random``, and
        ``l1tlb_dtlb_classjoin`` and ``l1tlb_itlb_classjoin`` (a supervisor
-       lookup merged behind a faulting user lookup makes exactly one
-       supervisor miss request)
+       lookup merged behind a faulting user lookup is translated after
+       exactly one supervisor miss request)
      - ``c_miss_merge`` (hit by ``top_random`` and others, not by the
        ``top_merge_*`` tests, see below)
    * - A miss arriving around the end of another core's walk of its page
@@ -201,6 +201,12 @@ A feature whose row names no cover point is checked by its tests alone.
    * - Two misses of one page that differ only in the stage-2 root write it
        into one way
      - ``l2slice_s2root_dup``
+     -
+   * - A store that fails the dirty rule on one of two ways holding a global
+       page clears every way that matched, so the page ends in one way
+     - ``l2slice_global_store``, ``top2_random_dupway_long`` (the two-core
+       random test on the seed that first showed the case, with
+       ``pst_l2_dupway_sva`` bound)
      -
    * - A stage-2 root moved as Moving a stage-2 root requires: no
        old-root translation after ``inv_done``
