@@ -208,8 +208,11 @@ Design
   an error.
 - The answer-time bound is loose (about 12.3 million cycles for a data
   lookup in ``top_bound_stress``), because the L1 terms replace the crossbar
-  hold time by ``T_L2``, so the monitor catches a lost or starved lookup, not
-  a slow one. The L1 terms are derived from the RTL, not proven.
+  hold time by ``T_L2``. The bound is longer than any test run (at most
+  2,000,000 cycles), so no top-level test can fail on a late answer. A lost
+  or starved lookup is caught by the testbench's limit of 100,000 cycles
+  for an open lookup and by the monitor's check that no lookup is open at
+  the end. The L1 terms are derived from the RTL, not proven.
 - The ``9 * T_L2`` allowance per invalidation and corrupt entry of a data
   lookup (Design review, row 32) is derived from the RTL and measured in one
   unit test (``l1tlb_dtlb_free_round``), not proven, and no top-level test

@@ -226,7 +226,13 @@ A feature whose row names no cover point is checked by its tests alone.
      -
    * - L2 three-size probe, MSHRs, hit under miss, L2-hit fill latency
      - ``l2slice_random``, ``l2slice_random_seed2``, ``l2sys_*``,
-       ``top_perf_l2``, ``top2_perf_l2``
+       ``top_perf_l2``, ``top2_perf_l2``, ``l2slice_shared_root`` (two host
+       processes with one root, told apart by the tag ID only),
+       ``l2slice_starve`` (all MSHRs kept busy, the park wait and answer
+       time within their bounds)
+     -
+   * - L2 replacement keeps the most recently used page of a full set
+     - ``l2slice_replace``
      -
    * - Round-robin pick of ``pst_rr_arb`` (the MSHR walk requests, forwards
        and fills), with the grant reported in the same cycle, a cycle late or
@@ -234,52 +240,73 @@ A feature whose row names no cover point is checked by its tests alone.
      - ``rr_arb_random``, ``rr_arb_random_seed2``, ``rr_arb_long``
      -
    * - Walk faults, every cause and stage, faulting walks write nothing
-     - ``walk_faults``, ``top_faults``, ``top2_faults``
+     - ``walk_faults``, ``top_faults``, ``top2_faults``,
+       ``walk_table_attrs`` (U clear and NX set in guest table descriptors)
      - ``c_status_fault``, ``c_fault_stage2``, ``c_fault_table``,
        ``c_cause_not_present``, ``c_cause_reserved``, ``c_cause_perm_read``,
        ``c_cause_perm_write``, ``c_cause_perm_exec``, ``c_cause_perm_user``
    * - A, D and AF updates by exclusive pairs, lost pairs, retry limit, no
        exclusive support, table edits between pairs
      - ``walk_updates``, ``walk_edit``, ``axi_adupd_s1``, ``axi_adupd_s2``,
-       ``axi_adupd_s3``, ``top_ad_update``, ``top_random*``, ``top2_random*``,
-       ``top2_spec_pairs``, ``top2_spec_backpressure``
+       ``axi_adupd_s3``, ``top_ad_update``, ``top_random*``, ``top2_random``,
+       ``top2_random_b`` to ``top2_random_d``, ``top2_random_dupway_long``,
+       ``top2_spec_pairs``, ``top2_spec_backpressure``,
+       ``walk_update_stall`` (the read and update hand-overs stalled)
      - ``c_excl_exokay``, ``c_excl_okay``, ``c_cause_retry``,
        ``c_cause_no_excl``
    * - Poisoned reads (SLVERR and DECERR)
      - ``walk_poison``, ``top_poison``, ``axi_adupd_*``, ``top_random*``,
-       ``top2_random*``, ``top2_spec_bus_errors``
+       ``top2_random``, ``top2_random_b`` to ``top2_random_d``,
+       ``top2_random_dupway_long``, ``top2_spec_bus_errors``
      - ``c_read_slverr``, ``c_read_decerr``, ``c_status_error``,
        ``c_cause_bus_error``
    * - Walk timeout and the late response discarded
-     - ``walk_timeout``, ``top_timeout``, ``top_random*``, ``top2_random*``,
-       ``top2_spec_timeout_restart``
+     - ``walk_timeout``, ``top_timeout``, ``top_random*``, ``top2_random``,
+       ``top2_random_b`` to ``top2_random_d``, ``top2_random_dupway_long``,
+       ``top2_spec_timeout_restart``, ``walk_stale_timeout`` (a stale walk
+       whose read is held past the limit), ``walk_port_timeout`` (reads and
+       updates held by ``ARREADY`` and ``AWREADY``), ``walk_update_stall``
+       (the update hand-over blocked), ``walk_abort`` (an aborted update
+       restarts the count), ``walk_timeout_off`` (no timeout while
+       ``WALK_TIMEOUT`` is 0), ``axi_port_stall`` (the memory port
+       withdraws reads held at a closed address channel when their context
+       is cancelled)
      - ``c_walk_timeout``, ``c_cause_timeout``
    * - Walk caches and their invalidation, including stage-2 by-IPA of a
        guest table page
      - ``pwc_s1``, ``pwc_s2``, ``pwc_long_s3``, ``pwc_refill_s1`` to
        ``_s3``, ``walk_s2ipa_s1wc``,
        ``top_s2_ipa_table``, ``top_s2_ipa_block``, ``top_global_repoint``,
-       ``top2_wc_inv_sweep``
+       ``top2_wc_inv_sweep``, ``walk_vmids`` and ``walk_ntlb_fills`` (every
+       NTLB fill compared with the stage-2 tables of its VMID, with two
+       VMIDs that map one IPA to different pages)
      - ``c_inv_s2_ipa``, ``c_inv_guest_global``
    * - Every invalidation type removes what it covers
      - ``top_inv_types``, ``top2_inv_types``, ``sdn_directed``,
-       ``sdn_directed_2c``, ``l1tlb_*_random``
+       ``sdn_directed_2c``, ``l1tlb_*_random``, ``l1tlb_dtlb_random_seed2``
      - ``c_inv_guest_va``, ``c_inv_guest_pcid``, ``c_inv_guest_global``,
        ``c_inv_guest_all``, ``c_inv_host_va``, ``c_inv_host_asid``,
        ``c_inv_s2_ipa``, ``c_inv_s2_vmid``
    * - Batches of waiting invalidations and the 48-cycle bound
      - ``sdn_bound``, ``sdn_bound_2c``, ``top_perf_inv``, ``top2_perf_inv``,
-       ``top_old_fill_gate``
+       ``top_old_fill_gate``, and ``sdn_random_s1``, ``sdn_random_s2`` and
+       ``sdn_random_2c`` (random commands of every type with slow agents,
+       so their completion bound is relaxed to 400 cycles)
      - ``c_batch_multi``, ``c_batch_eight``
    * - Epoch rule, stale fills dropped and requested again, old-fill gate
      - ``l2slice_align``, ``sdn_directed``, ``top_sdn_mid_walk``,
        ``top_race_global``, ``top_old_fill_gate``, ``top_random*``,
-       ``top2_spec_inv_wrap``
+       ``top2_spec_inv_wrap``, ``l2slice_window_inv`` (a covering broadcast
+       between a walk result and its held fill, each miss answered with the
+       old record at most once), ``walk_batch_epoch`` (walk results during
+       a batch carry the epoch of the last completed batch)
      - ``c_fill_epoch_drop``, ``c_old_fill_gate``
    * - Stale walks across PCIDs and ASIDs, shootdown between guest level 2
        and the stage-2 leaf
      - ``walk_stale_global``, ``top_race_global``, ``top2_race_global``,
-       ``top_sdn_mid_walk``
+       ``top_sdn_mid_walk``, ``walk_stale_ends_s1`` and
+       ``walk_stale_ends_s2`` (broadcasts 0 to 7 cycles after a walk's
+       final leaf read that stale only that walk)
      -
    * - Filters and sweeps under saturating load, invalidation storm
      - ``l2slice_sweep``, ``top_sat_pcid``, ``top_inv_storm``
@@ -289,10 +316,14 @@ A feature whose row names no cover point is checked by its tests alone.
        ``top_shared_pcid0``, ``top_regs``, ``top2_regs``,
        ``top2_spec_errlog``
      - ``c_apb_error``
-   * - Parity errors caught and recovered, error log, counters, interrupt
+   * - Parity errors caught and recovered, the L2 scrub, error log,
+       counters, interrupt
      - ``l1tlb_*_faults``, ``l1tlb_*_multihit``, ``l2slice_parity``,
        ``pwc_*``, ``ras_s1``, ``ras_s2``, ``ras_2c_s3``, ``top_ras_flip``,
-       ``top2_spec_errlog``, ``top2_spec_irq_timing``, ``top2_spec_ras_sdn``
+       ``top2_spec_errlog``, ``top2_spec_irq_timing``, ``top2_spec_ras_sdn``,
+       ``l2slice_scrub``, and ``l1tlb_dtlb_errcount``,
+       ``l1tlb_itlb_errcount`` and ``l2slice_count`` (every corrupt entry
+       counted once, however many lookups, scrubs or sweeps find it)
      - ``c_err_irq``
    * - Reset in mid-traffic and an access in the first cycle after it
      - ``top_reset``, ``top2_reset``, ``l2slice_reset``, ``sdn_reset``,
@@ -305,12 +336,22 @@ A feature whose row names no cover point is checked by its tests alone.
        spaces, error pages and resets under traffic
      - ``top_random``, ``top_random_b`` to ``top_random_d``,
        ``top2_random``, ``top2_random_b`` to ``top2_random_d``,
-       ``walk_random_s1``, ``walk_random_s2``
+       ``top2_random_dupway_long``, ``walk_random_s1``, ``walk_random_s2``
      -
    * - Performance targets, including full-rate hits while walks run
      - ``top_perf_l1``, ``top_perf_l2``, ``top_perf_walk``, ``top_perf_inv``,
        ``top2_perf_l2``, ``top2_perf_inv``, ``top2_perf_walk``, ``walk_perf``
      -
+
+The walker tests ``walk2_modes``, ``walk2_updates``, ``walk2_timeout``,
+``walk2_port_timeout``, ``walk2_stale_global``, ``walk2_random``,
+``walk2_reset``, ``walk2_update_stall``, ``walk2_abort``,
+``walk2_stale_ends`` and ``walk2_timeout_off`` run the test of the same
+name on a second build of the walker testbench with ``NUM_WALKERS=2``
+instead of 8. They check the features of their ``walk_*`` counterparts in
+the rows above with two walkers. ``walk2_random`` and ``walk2_stale_ends``
+are the two-walker forms of ``walk_random_s1`` and ``walk_random_s2`` and of
+``walk_stale_ends_s1`` and ``walk_stale_ends_s2``.
 
 Reference model
 ---------------
@@ -376,7 +417,7 @@ must also declare each error cause it provokes, and any other error fails.
 Random tests
 ------------
 
-The random tests (``top_random*`` and ``top2_random*``) run the test
+The random tests, listed in the table below, run the test
 ``random``. It maps twelve pages of random size and attributes, about one in
 six of them global, in each of eight contexts: three nested contexts of one
 VMID (two of them share guest tables), a nested context of a second VMID, a
@@ -465,6 +506,25 @@ start of the traffic to the end of the drain.
      - 45
      - 200,000
      - 1
+   * - ``top2_random_dupway``
+     - two cores
+     - 2007
+     - 5,000
+     - 0
+   * - ``top2_random_dupway_long``
+     - two cores
+     - 2007
+     - 20,000
+     - 0
+
+On seed 2007 a seed sweep of ``top2_random`` found one page held in two
+4 KiB ways of an L2 set (Design review, row 46). ``top2_random_dupway`` is a
+listed failing test. It fails a check of the random test itself, at least
+three lookups of each error cause in their own address space, because
+5,000 cycles are too few (Known issues and check results, section Known
+issues). The feature table therefore does not count it.
+``top2_random_dupway_long`` runs the same seed for 20,000 cycles and covers
+the duplicate-way case.
 
 The answers and cycles of each run are printed by its ``PERF random_answers``
 line, which ``make test`` shows for every passing test.
@@ -1360,8 +1420,10 @@ The bound is loose. With the full build and ``WALK_TIMEOUT`` at 1,000,
 data lookup as 12,292,333 cycles on earlier RTL. A later run, still before
 the three-cycle walk-cache lookup, printed a data-lookup bound of
 12,299,893 cycles, and its ``T_L2`` was not recorded. Neither figure has
-been recorded from a run of this tree. The monitor therefore catches a
-lookup that is lost or starved, not one that is slow.
+been recorded from a run of this tree. Both bounds are longer than any test
+run (at most 2,000,000 cycles), so the monitor can fail a test only on a
+lookup that is still open at its end. A lookup that stays open for 100,000
+cycles fails the test earlier, in the top-level testbench's stall check.
 
 .. list-table::
    :header-rows: 1
