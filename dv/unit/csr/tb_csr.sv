@@ -643,6 +643,8 @@ module tb_csr;
     void'($value$plusargs("test=%s", test_name));
     void'($urandom(seed));
     $display("tb_csr: test %s seed %0d cores %0d", test_name, seed, NUM_CORES);
+    if (test_name != "all" && test_name != "directed" && test_name != "random")
+      fail($sformatf("unknown test %s", test_name));
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;

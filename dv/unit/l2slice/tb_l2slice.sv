@@ -2697,6 +2697,7 @@ module tb_l2slice;
         repeat (5000) @(posedge clk);
       end
       default: begin
+        if (test_name != "random") fail($sformatf("unknown test %s", test_name));
         for (int k = 0; k < run_cycles / 5000; k++) begin
           repeat (5000) @(posedge clk);
           $display("[%0d] %0d sent, %0d answered, %0d hits, %0d walks, %0d batches", cycle, n_sent,

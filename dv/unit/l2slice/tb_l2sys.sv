@@ -255,6 +255,7 @@ module tb_l2sys;
     void'($urandom(seed));
     $display("tb_l2sys: test %s seed %0d, %0d cores, %0d slices", test_name, seed, NUM_CORES,
              NUM_SLICES);
+    if (test_name != "random" && test_name != "light") fail($sformatf("unknown test %s", test_name));
     if (test_name == "light") p_req = 1;
     l1_mreq_valid = '0;
     l1_mreq = '0;

@@ -341,6 +341,8 @@ module tb_xbar;
     void'($urandom(seed));
     $display("tb_xbar: test %s seed %0d, %0d cores, %0d slices", test_name, seed, NUM_CORES,
              NUM_SLICES);
+    if (test_name != "random" && test_name != "light" && test_name != "reset")
+      fail($sformatf("unknown test %s", test_name));
     l1_mreq_valid = '0;
     l1_mreq = '0;
     sreq_credit = '0;
