@@ -59,7 +59,7 @@ figure is from.
      - ``sdn``, ``axi``, ``csr``, ``xbar``, ``ras``, ``adupd``, ``pwc``, ``itlb`` and ``walk`` pass at both corners (README table; ``walk`` on RTL before the three-cycle walk-cache lookup, and on this tree's walker it reached global routing with 230.7 ps setup slack at WC); ``l1tlb`` did not finish detailed routing and ``l2slice`` has no layout
      - ``syn/pnr.sh <unit>`` (``make pnr``)
    * - reset of the netlist from X in Icarus
-     - passed on an earlier tree's two-core netlist (645,170 cells), 2,665 checks, and failed on a copy with one flop's reset removed; not rerun on this tree
+     - on this tree: passed, 2,665 checks on the two-core netlist of 673,753 cells (1,306 s of synthesis, 6.2 GB peak in the Icarus compile). A copy of an earlier tree's netlist with one flop's reset removed failed it
      - ``make netlist-reset`` (outside CI)
    * - two-core smoke test on the netlist
      - passed on an earlier tree's netlist, with the C++ compile run outside the script with the script's command; not rerun on this tree
@@ -185,7 +185,7 @@ Timing, synthesis and layout
   the L1 and no-stale checkers or the fault injectors, from random two-state
   flop values. It needs clang, because gcc needs about 9 GB for some of the
   generated files, and takes about an hour on a shared machine.
-- ``make netlist-reset`` needs 6.0 GB, and cannot find a flop without reset
+- ``make netlist-reset`` needs 6.2 GB, and cannot find a flop without reset
   whose next value is already known while reset is held, nor an X masked
   further down.
 - The reset waivers are argued from the RTL and backed by runs from all-zero,

@@ -1019,19 +1019,23 @@ or one output bit inverted) for ``PST_NETLIST``.
    * - Command
      - RTL
      - Result
-   * - ``syn/netlist.sh`` (synthesis step)
-     - the RTL before the reset check, the walk-cache filled bit and the
-       crossbar reset gate
-     - 645,170 cells: 645,080 generic gates with 114,980 flops, and 16
-       RAMs. 1,490 s, 2.4 GB peak
+   * - ``syn/netlist.sh`` (synthesis step of ``make netlist-reset``)
+     - this tree
+     - 673,753 cells: generic gates with 115,905 flops, and 16 RAMs. 1,306
+       s, 2.3 GB peak
    * - ``make netlist-reset``
-     - that netlist, as gate instances
-     - passes, 2,665 checks. Icarus compile 96.5 s at 6.0 GB, run 95.5 s at
-       2.3 GB. A copy with the reset of one DTLB slot-state flop removed (a
-       deliberate test bug) fails 200 checks, with ``lk_req_ready`` X from
-       cycle 6 after reset
+     - this tree, as gate instances
+     - passes, 2,665 checks. Icarus compile 119.5 s at 6.2 GB, run 92.3 s at
+       2.4 GB
+   * - ``make netlist-reset``
+     - the RTL before the reset check, the walk-cache filled bit and the
+       crossbar reset gate (645,170 cells)
+     - passes, 2,665 checks. A copy with the reset of one DTLB slot-state
+       flop removed (a deliberate test bug) fails 200 checks, with
+       ``lk_req_ready`` X from cycle 6 after reset
    * - ``make netlist-test``
-     - that netlist, as assignments
+     - the RTL before the reset check, the walk-cache filled bit and the
+       crossbar reset gate, as assignments
      - the smoke test passes, with the same summary as ``top2_smoke`` on the
        RTL (10 responses, 50 AXI reads, 16 AXI writes, worst lookup 1,014
        cycles). The Verilator step took about 8.4 minutes at 4.0 GB and wrote
