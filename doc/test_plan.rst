@@ -308,6 +308,11 @@ A feature whose row names no cover point is checked by its tests alone.
        ``walk_stale_ends_s2`` (broadcasts 0 to 7 cycles after a walk's
        final leaf read that stale only that walk)
      -
+   * - One S1WC fill requester per cycle and no stale context in the walker's
+       fill phase
+     - ``a_s1_fill_one`` and ``a_fill_not_stale`` of ``pst_walk_sva`` in
+       every walker test
+     -
    * - Filters and sweeps under saturating load, invalidation storm
      - ``l2slice_sweep``, ``top_sat_pcid``, ``top_inv_storm``
      -

@@ -274,7 +274,9 @@ programmable latency, address-channel back-pressure, poison and held
 responses. A table builder writes guest and host tables with every page size
 on both stages, and a reference walk written from the specification gives
 the expected record of every request. The checker ``pst_walk_sva`` is bound
-to the unit.
+to the unit. Besides the port rules, it checks two rules that the control
+relies on in the fill phase: at most one context requests an S1WC fill in a
+cycle, and no context in the fill phase is stale.
 
 .. list-table::
    :header-rows: 1

@@ -36,7 +36,10 @@ module pst_walk_sva #(
     input logic sdn_bc_valid,
     input logic sdn_bc_last,
     input logic inv_ack,
-    input logic ras_valid
+    input logic ras_valid,
+    input logic [NUM_WALKERS-1:0] stale,
+    input logic [NUM_WALKERS-1:0] fill_phase,
+    input logic [NUM_WALKERS-1:0] s1_fill_req
 );
 
   `include "pst_defs.vh"
@@ -140,6 +143,19 @@ module pst_walk_sva #(
       sdn_bc_valid && sdn_bc_last
   ));
 
+  // Fill phase
+  // pst_walk_ctl picks the S1WC fill without an arbiter and leaves the stale
+  // flag out of the fill phase, so it relies on the two rules below. Two
+  // requesters would merge their context numbers in s1f_sel.
+
+  // Allow one S1WC fill requester
+  a_s1_fill_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(s1_fill_req));
+
+  // Keep stale contexts out of the fill phase
+  a_fill_not_stale :
+  assert property (@(posedge clk) disable iff (!rst_n) (fill_phase & stale) == '0);
+
   // Outputs stay low in reset
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -155,4 +171,8 @@ endmodule
 bind pst_walk pst_walk_sva #(
     .NUM_SLICES (NUM_SLICES),
     .NUM_WALKERS(NUM_WALKERS)
-) u_pst_walk_sva (.*);
+) u_pst_walk_sva (
+    .*,
+    .fill_phase (u_ctl.ph_fill),
+    .s1_fill_req(u_ctl.s1f_req)
+);
