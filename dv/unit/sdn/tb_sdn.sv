@@ -391,6 +391,14 @@ module tb_sdn;
     end
   end
 
+  // End a run that hangs, so that a wait for a completion cannot stall the test
+  always @(posedge clk) begin
+    if (cycle > num_cycles + 100000) begin
+      $display("TEST FAILED: cycle watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
   task automatic wait_cycles(input integer count);
     repeat (count) @(posedge clk);
   endtask
