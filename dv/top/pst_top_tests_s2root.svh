@@ -82,6 +82,7 @@ endfunction
 // Results of the sweep
 static int s2r_trials = 0;
 static bit s2r_clear = 0;
+static bit s2r_quiesced = 0;
 static int s2r_first_fault = 0;
 static int s2r_first_new = 0;
 static int s2r_before_read = 0;
@@ -237,6 +238,13 @@ static task automatic s2r_trial(int trial, int offset, bit early, bit [47:0] ipa
   repeat (4) @(posedge clk);
   answer = int'(s2r_answer - s2r_accept);
 
+  // Check that only the lookup accepted under R0 reads the R0 root after inv_done, until its answer
+  if ((s2r_clear || s2r_quiesced) && s2r_old_after_done > 0 &&
+      (s2r_quiesced || s2r_answer == 0 || s2r_last_old_read > s2r_answer))
+    s2r_fail($sformatf("trial %0d offset %0d: the R0 root was read %0d cycles after acceptance, after inv_done at %0d and the first answer at %0d",
+                       trial, offset, s2r_last_old_read - s2r_accept, s2r_inv_done - s2r_accept,
+                       s2r_answer - s2r_accept));
+
   // Check every lookup accepted after inv_done against R1
   foreach (early_seq[k]) begin
     if (!seq_accept.exists(early_seq[k]) || seq_accept[early_seq[k]] <= done_mark) begin
@@ -317,6 +325,7 @@ static task automatic test_s2_root_move();
   s2r_port = 1;
   s2r_inv_core = (NUM_CORES > 1) ? 1 : 0;
   s2r_clear = $test$plusargs("clear_old_root");
+  s2r_quiesced = quiesced;
   s2r_on = 1;
   fork
     s2r_monitor();
