@@ -40,9 +40,9 @@ netlist-test:
 netlist-reset:
 	syn/netlist.sh reset
 
-# CI runs the drawn rows and rows 68 to 76 (proofs and the park-starvation test) within their processor-time budget; mutants-all runs
-# the whole table
-MUTANTS_CI_ROWS := 1-30,68-76
+# CI runs the 30 drawn rows, so that the two-core run stays within its time; mutants-all runs the
+# whole table
+MUTANTS_CI_ROWS := 1-30
 
 mutants:
 	python3 scripts/mutants.py run --rows $(MUTANTS_CI_ROWS) --known dv/mutants_survivors.txt

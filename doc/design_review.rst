@@ -818,7 +818,8 @@ cores with the same VMID, global pages, 2 MiB and 1 GiB pages split
 differently under the two roots, another invalidation at the same time,
 scrub and parity recovery, and the order of commits across cores. Rows 60 to
 66 could be shown against the first form of the rule, which asked software
-to drain the VMID's lookups before the commit.
+to drain the VMID's lookups before the commit. Row 67 came from a run of the
+table-edit test on the rule as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -889,3 +890,16 @@ to drain the VMID's lookups before the commit.
      - The specification says to reuse the old table pages only after the
        memory has answered those accesses when a walk timeout was counted.
      - no test (documents only)
+   * - 67
+     - With the table edit, ``top2_s2_root_move_clear`` saw reads of the old
+       root table after ``inv_done`` in 236 of 242 trials, against the
+       statement that the block then reads no table through the old root.
+       The reads come from the walk of the lookup accepted under the old root,
+       which an invalidation restarts with that root.
+     - medium
+     - The specification now says that a lookup outstanding at the command
+       can read the old root table until it is answered, and that the old
+       table pages may be reused only after that.
+     - ``top2_s2_root_move_clear`` and ``top2_s2_root_move_quiesced`` fail
+       on a read of the old root after ``inv_done`` by anything but the
+       lookup accepted under it, before its answer

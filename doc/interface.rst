@@ -1639,11 +1639,15 @@ after ``inv_done``, and that lookup can be answered with the new root's
 translation.
 
 Lookups in host native mode and in guest mode with stage 2 off use no
-stage-2 root and need not stop. After ``inv_done`` the block reads no table
-through the old root, apart from the reads and exclusive writes that walks
-ended with ``TIMEOUT`` still have on the bus (see `Walk timeout`_). If RAS
-class 4 counted a walk timeout during the move, reuse the old table pages
-only after the memory has answered those accesses.
+stage-2 root and need not stop. A guest nested lookup that was outstanding
+at the command keeps the old root, so its walk can still read the old root
+table after ``inv_done``, until that lookup is answered. After the table edit
+of step 2 those reads end in a stage-2 fault. Once every such lookup has been
+answered, the block reads no table through the old root, apart from the
+reads and exclusive writes that walks ended with ``TIMEOUT`` still have on
+the bus (see `Walk timeout`_). Reuse the old table pages only then, and if
+RAS class 4 counted a walk timeout during the move, only after the memory
+has answered those accesses.
 
 Reusing a VMID
 ~~~~~~~~~~~~~~

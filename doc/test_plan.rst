@@ -209,7 +209,9 @@ A feature whose row names no cover point is checked by its tests alone.
        ``pst_l2_dupway_sva`` bound)
      -
    * - A stage-2 root moved as Moving a stage-2 root requires: no
-       old-root translation after ``inv_done``
+       old-root translation after ``inv_done``, and no read of the old root
+       table after ``inv_done`` but by the lookup accepted under it, before
+       its answer
      - ``top2_s2_root_move_clear`` (the old root table cleared before the
        command), ``top2_s2_root_move_quiesced`` (the root moved after the
        answer), and ``top2_s2_root_move`` (neither, a listed failure)
@@ -1112,9 +1114,8 @@ waived now.
    * - Command
      - Rows
    * - ``make mutants``
-     - Rows 1 to 30 and rows 68 to 76, in CI (``MUTANTS_CI_ROWS`` in the
-       ``Makefile``). Rows 68 to 70 and 74 to 76 run proofs, and rows 71 to
-       73 run the simulation test ``l2slice_starve``
+     - Rows 1 to 30, the drawn rows, in CI (``MUTANTS_CI_ROWS`` in the
+       ``Makefile``)
    * - ``make mutants-all``
      - The whole table, outside CI
 
@@ -1395,11 +1396,10 @@ row 48 to ``rr_arb_random``, and ``make mutants-all`` was not timed as one
 run.
 The placed rows cost 1 to 86 processor-seconds each, apart from the two
 walker rows of 101 and 141 seconds and row 57 (162 seconds with its proof).
-CI runs rows 1 to 30 and rows 68 to 76. In the run of rows 31 to 77 above,
-each of rows 68 to 76 took at most 141 processor-seconds. The processor time
-of ``make mutants`` in the two-core CI run of an earlier tree is given in
-Known issues and check results, section Check results. An earlier run of
-rows 31 to 67 alone, before row 77 was placed, took 19.5 processor-minutes.
+CI runs rows 1 to 30. Rows 68 to 76 ran in CI until a two-core run of
+``make mutants`` with them took 75.0 processor-minutes (baselines 22.2, rows
+42.8 and equivalence proofs 10.0), because their baselines repeat the walker
+and MSHR proofs of ``make formal``. They now run in ``make mutants-all``.
 
 Answer time, stalled memory and error counts
 --------------------------------------------

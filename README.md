@@ -94,7 +94,7 @@ sets the job count (default `nproc`).
 | `make test` | every unit and top-level test in the `tests.txt` files under `dv/`, on fixed seeds, from random initial state, with assertions on (`make test FILTER=walk` runs the tests whose names contain `walk`) |
 | `make elab` | Yosys elaboration of both builds, failing on a latch, a combinational loop, an undriven or multiply driven net, or a register without reset that is not waived |
 | `make formal` | SymbiYosys proofs under `formal/` |
-| `make mutants` | rows 1 to 30 and 68 to 76 of the mutation table `dv/mutants.tsv` of deliberate test bugs, each applied to a copy and run against its test, and the equivalence proofs under `dv/eqy/`; `make mutants-all` runs every row (outside CI) |
+| `make mutants` | rows 1 to 30 (the drawn rows) of the mutation table `dv/mutants.tsv` of deliberate test bugs, each applied to a copy and run against its test, and the equivalence proofs under `dv/eqy/`; `make mutants-all` runs every row (outside CI) |
 | `make coverage` | line, branch and expression coverage of the RTL per file, and the test plan's cover points |
 | `make model` | rumur checks of the protocol models under `model/` (outside CI) |
 | `make synth` | synthesis of the two-core, two-slice build as one design and its slow-corner timing (outside CI) |
