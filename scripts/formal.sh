@@ -17,14 +17,29 @@ if [ ${#proofs[@]} -eq 0 ]; then
   echo "formal: no proofs found"
   exit 1
 fi
+# Check that every task of a file reported a pass
+all_passed() {
+  local task
+  for task in $2; do
+    grep -qF "/$1_$task] DONE (PASS" "build/formal/$1.log" || return 1
+  done
+}
+
 for sby_file in "${proofs[@]}"; do
   name=$(basename "$sby_file" .sby)
   dir=$(dirname "$sby_file")
   echo "== sby $sby_file"
-  # Limit each file by processor time, as CI runs it beside other targets on a loaded machine
-  if (cd "$dir" && python3 "$root/scripts/proc_limit.py" --cpu "$cpu_limit" --wall "$wall_limit" -- \
-      sby -f --prefix "../../build/formal/$name" "$(basename "$sby_file")") >"build/formal/$name.log" 2>&1 \
-      && ! grep -qE "DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)" "build/formal/$name.log"; then
+  tasks=$(awk '/^\[tasks\]/ { on = 1; next } /^\[/ { on = 0 } on && NF { print $1 }' "$sby_file" | tr '\n' ' ')
+  # Run each task in its own SymbiYosys process, side by side: one process for all tasks can stall
+  # for good when it has fewer job slots than tasks, as a task that ends its proof with an engine
+  # still running does not give that engine's slot back. Limit each file by processor time, as CI
+  # runs it beside other targets on a loaded machine.
+  if [ -n "$tasks" ] && (cd "$dir" && python3 "$root/scripts/proc_limit.py" --cpu "$cpu_limit" --wall "$wall_limit" -- \
+      bash -c 'rc=0; for task in $2; do sby -f --prefix "$1" "$0" "$task" & done
+               for task in $2; do wait -n || rc=1; done; exit $rc' \
+      "$(basename "$sby_file")" "../../build/formal/$name" "$tasks") >"build/formal/$name.log" 2>&1 \
+      && ! grep -qE "DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)" "build/formal/$name.log" \
+      && all_passed "$name" "$tasks"; then
     echo "PASS $name"
     pass=$((pass + 1))
   else
