@@ -30,13 +30,13 @@ for sby_file in "${proofs[@]}"; do
   dir=$(dirname "$sby_file")
   echo "== sby $sby_file"
   tasks=$(awk '/^\[tasks\]/ { on = 1; next } /^\[/ { on = 0 } on && NF { print $1 }' "$sby_file" | tr '\n' ' ')
-  # Run each task in its own SymbiYosys process, side by side: one process for all tasks can stall
-  # for good when it has fewer job slots than tasks, as a task that ends its proof with an engine
-  # still running does not give that engine's slot back. Limit each file by processor time, as CI
-  # runs it beside other targets on a loaded machine.
+  # Run the tasks one by one, each in its own SymbiYosys process: one process for all tasks can
+  # stall for good when it has fewer job slots than tasks, as a task that ends its proof with an
+  # engine still running does not give that engine's slot back, and processes side by side share
+  # the status database of the prefix. Limit each file by processor time, as CI runs it beside
+  # other targets on a loaded machine.
   if [ -n "$tasks" ] && (cd "$dir" && python3 "$root/scripts/proc_limit.py" --cpu "$cpu_limit" --wall "$wall_limit" -- \
-      bash -c 'rc=0; for task in $2; do sby -f --prefix "$1" "$0" "$task" & done
-               for task in $2; do wait -n || rc=1; done; exit $rc' \
+      bash -c 'rc=0; for task in $2; do sby -f --prefix "$1" "$0" "$task" || rc=1; done; exit $rc' \
       "$(basename "$sby_file")" "../../build/formal/$name" "$tasks") >"build/formal/$name.log" 2>&1 \
       && ! grep -qE "DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)" "build/formal/$name.log" \
       && all_passed "$name" "$tasks"; then
