@@ -101,39 +101,44 @@ CI:
 Timing, synthesis and layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- In ``make synth`` the S1WC replacement path of ``pst_pwc`` (touch bits,
-  victim choice over 64 entries, fill enable) clears the 222 ps margin by
-  8.0 ps only. The mapping of a stage moves by tens of picoseconds between
-  runs.
-- The full-size design (``syn/synth.sh full``) has not been synthesized. With
-  one module per kind of unit and the speed script it was stopped after 95
-  minutes while mapping ``pst_pwc``, and it has not been run with the area
-  script, so no full-size figures exist. A full-size DTLB alone maps to
-  112,578 cells, so the full-size design is estimated at well over one
-  million cells. The mapping of ``pst_pwc`` alone takes about an hour with
-  the flow's ABC script (``syn/synth.sh pwc``).
+- In ``make synth`` of this tree's RTL the S1WC replacement path of
+  ``pst_pwc`` (touch bits, victim choice over 64 entries, fill enable)
+  clears the 222 ps margin by 8.0 ps only. The mapping of a stage moves by
+  tens of picoseconds between runs.
+- The full-size design (``syn/synth.sh full``) has not been synthesized. On
+  an earlier tree, with one module per kind of unit and the speed script,
+  it was stopped while mapping ``pst_pwc``. It has not been run on this
+  tree or with the area script, so no full-size figures exist. From the
+  unit run of a full-size DTLB alone (``syn/synth.sh l1tlb``), the
+  full-size design is estimated at well over one million cells. On earlier
+  RTL the mapping of ``pst_pwc`` alone was also slow with the flow's ABC
+  script (``syn/synth.sh pwc``), and it has not been timed on this tree.
 - The search for paths between units in ``make synth`` keeps one path per
   endpoint for each set of unit pins, so it can miss a crossing path where a
   worse path from a block port reaches the same endpoint through the same
   pins.
 - On RTL before the walk-cache filled bit and the three-cycle lookup,
-  ``pst_pwc`` met the 222 ps margin by 4.7 ps only (226.7 ps, ``syn/synth.sh
-  pwc``), on the path from the broadcast descriptor into the NTLB records.
-- The walk caches were made smaller by 13 % of mapped cells (194,530 to
-  169,363), not more, because the per-entry compares dominate.
+  ``syn/synth.sh pwc`` met the 222 ps margin by only a few picoseconds, on
+  the path from the broadcast descriptor into the NTLB records. It has not
+  been run on this tree.
+- The area work on the walk caches made them only a little smaller,
+  because the per-entry compares dominate. The cell counts were taken with
+  ``syn/synth.sh pwc`` on earlier RTL and have not been taken again on this
+  tree.
 - Module sharing in ``syn/synth.sh`` relies on a slang option that the
   frontend marks experimental.
-- The full-size figures of ``pst_csr`` and ``pst_ras`` come from a flow command
-  given in Synthesis and layout, section Small units, not from a make target. The full-size
-  crossbar has not been timed, so the slice-to-crossbar notice budget is
-  checked on the two-core, two-slice netlists.
-- The walker's worst path in ``syn/synth.sh walk`` (303.1 ps, on RTL before
-  the three-cycle walk-cache lookup) runs from port to port through the
-  timeout arbiter, so its margin rests on the 600 ps port budgets on both
-  sides.
-- The ITLB's slack moved between synthesis runs of nearly the same RTL
-  (504.6 ps in ``syn/synth.sh itlb``, 428.8 ps in an earlier run whose
-  command is not recorded). The cause was not investigated.
+- The full-size figures of ``pst_csr`` and ``pst_ras`` come from a flow
+  command given in Synthesis and layout, section Small units, not from a
+  make target. The full-size crossbar has not been timed, so the
+  slice-to-crossbar notice budget is checked on the two-core, two-slice
+  netlists.
+- On RTL before the three-cycle walk-cache lookup, the walker's worst path
+  in ``syn/synth.sh walk`` ran from port to port through the timeout
+  arbiter, so its margin rests on the 600 ps port budgets on both sides. It
+  has not been run on this tree.
+- The ITLB's slack moved by tens of picoseconds between synthesis runs of
+  nearly the same RTL, one in ``syn/synth.sh itlb`` and an earlier one
+  whose command is not recorded. The cause was not investigated.
 - Unit timing is on unplaced netlists, without wire delay or buffering,
   and hold is checked only in layout.
 - The ``walk`` layout (40,900 cells, routed clean) is of the RTL with the
@@ -165,29 +170,33 @@ Timing, synthesis and layout
 - The ``itlb`` layout (37,163 cells) meets setup at the slow corner by
   222.5 ps and hold at the fast corner by 1.8 ps. Its route waited about an
   hour for memory while other builds ran, and the flow took 154 minutes.
-- The hold slack at the fast corner is under 3 ps in every unit layout (0.3
-  ps in ``adupd``, 0.4 ps in ``ras`` and ``pwc``), because the
-  flow repairs hold to 5 ps and routing takes most of it.
+- The hold slack at the fast corner is under 3 ps in every finished unit
+  layout (0.3 ps in ``adupd``, 0.4 ps in ``ras`` and ``pwc``, ``make
+  pnr``), because the flow repairs hold to 5 ps and routing takes most of
+  it. Those layouts are of this tree's RTL of each unit.
 - ``syn/pnr.sh`` waits for free memory before a unit's detailed route, sized
   by an estimate of 1.5 GB and 0.3 GB per thousand cells; two units that
   start routing at once can still exceed it.
 - The port delays of the unit layouts are taken from one flop's clock pin,
   so the neighbour's clock insertion delay is assumed equal to the unit's own
   and skew between flops is left to the 50 ps uncertainty.
-- The netlist checks ran on the netlist of the RTL before the crossbar's
-  reset gate, the walk-cache filled bit and every later RTL change. The pass
-  of ``make netlist-test`` is not one clean run of the target: its Verilator
-  step came from the script's earlier gcc form and the clang compile was run
-  outside the script, with the command the script now runs.
+- The netlist smoke test ran on the netlist of the RTL before the
+  crossbar's reset gate, the walk-cache filled bit and every later RTL
+  change, and it has not been run on this tree. Its pass is not one clean
+  run of ``make netlist-test``, because the Verilator step came from the
+  script's earlier gcc form and the clang compile was run outside the
+  script, with the command the script now runs.
 - ``make netlist-test`` has not been shown to fail: a netlist copy with one
   PA bit inverted did not finish its full recompile in the time given.
 - ``make netlist-test`` runs only the 10-lookup two-core smoke test, without
   the L1 and no-stale checkers or the fault injectors, from random two-state
-  flop values. It needs clang, because gcc needs about 9 GB for some of the
-  generated files, and takes about an hour on a shared machine.
-- ``make netlist-reset`` needs 6.2 GB, and cannot find a flop without reset
-  whose next value is already known while reset is held, nor an X masked
-  further down.
+  flop values. It needs clang, because gcc took far more memory for some of
+  the generated files, and it ran for a long time on a shared machine. Both
+  were seen on an earlier tree's netlist and have not been measured on this
+  tree.
+- On this tree ``make netlist-reset`` needs 6.2 GB in its Icarus compile.
+  It cannot find a flop without reset whose next value is already known
+  while reset is held, nor an X masked further down.
 - The reset waivers are argued from the RTL and backed by runs from all-zero,
   all-one and random start values, not proven. The check reads the layout
   build only, and it trusts a flop with an asynchronous load as reset.
@@ -201,15 +210,17 @@ Design
 
 - The interface specification (section Performance targets) gives the
   single-page invalidation bound under four lookups per cycle per core, but
-  a core has three lookup ports. The bound is measured with every lookup port of every core requesting in every cycle
-  (``top_perf_inv``), which is three lookups per core.
+  a core has three lookup ports. The bound is measured with every lookup
+  port of every core requesting in every cycle (``top_perf_inv``), which is
+  three lookups per core.
 - ``pst_top`` does not check its parameters. A value outside the legal
   values of the interface specification (section Parameters) builds without
   an error.
-- The answer-time bound is loose (about 12.3 million cycles for a data
-  lookup in ``top_bound_stress``), because the L1 terms replace the crossbar
-  hold time by ``T_L2``. The bound is longer than any test run (at most
-  2,000,000 cycles), so no top-level test can fail on a late answer. A lost
+- The answer-time bound is loose, because the L1 terms replace the crossbar
+  hold time by ``T_L2``. On an earlier tree the bound that
+  ``top_bound_stress`` prints for a data lookup was longer than any test
+  run (at most 2,000,000 cycles), so no top-level test can fail on a late
+  answer. That bound has not been read again on this tree. A lost
   or starved lookup is caught by the testbench's limit of 100,000 cycles
   for an open lookup and by the monitor's check that no lookup is open at
   the end. The L1 terms are derived from the RTL, not proven.
@@ -245,8 +256,8 @@ Design
 - The fill-window changes of the L2 slice (the per-way fill mark before the
   S2 clear, and the permission check and epoch compare of held translations
   in the S3 MSHR match) are timed only unplaced in the two-core ``make
-  synth`` (493.2 ps of slack in the slice, on this tree's RTL). ``syn/synth.sh l2slice`` was
-  not run again.
+  synth`` (493.2 ps of slack in the slice, on this tree's RTL).
+  ``syn/synth.sh l2slice`` was not run again.
 - The clear-against-fill slice tests (``l2slice_fill_clear`` and its
   hidden-hit, corrupt-entry, probe and sweep variants) have no fill that may
   be dropped, and the four variants have not been shown to fail on RTL
@@ -302,8 +313,9 @@ Design
   stale exit from the fill phase, which the next allocation repeats
   (Design review, row 57).
 - ``l2slice_window`` reaches no join into a fill window that a held fill
-  keeps open: in its held-fill case three joins are refused after a
-  broadcast and none is accepted (Design review, row 58).
+  keeps open (Design review, row 58). In a run on an earlier tree its
+  held-fill case refused joins after a broadcast and accepted none. The
+  counts that the test prints have not been read again on this tree.
 - Parity detects single-bit flips. Two flips in one word go undetected.
 - An acknowledgment from an agent before the last descriptor of a batch (a
   breach of the unit contract) hangs that batch in ``pst_sdn``. The checker
@@ -317,12 +329,13 @@ Verification
 - Coverage builds instrument ``rtl/`` only (``dv/coverage.vlt``), so lines of
   the checkers and testbenches are not measured. The checkers' cover points
   are kept.
-- ``top2_spec_timeout_restart`` depends on the walker's speed (about 180
-  cycles of margin each way, read from a run before the three-cycle
-  walk-cache lookup, with no command that prints it), and ``top2_spec_ras_sdn`` bounds the error
-  counters only from above in its invalidation rounds, because the
-  interface specification lets the event be raised or not (section Where
-  requests meet).
+- ``top2_spec_timeout_restart`` depends on the walker's speed. Its margin
+  each way was read from a run on RTL before the three-cycle walk-cache
+  lookup, with no command that prints it, and it has not been read on this
+  tree.
+- ``top2_spec_ras_sdn`` bounds the error counters only from above in its
+  invalidation rounds, because the interface specification lets the event
+  be raised or not (section Where requests meet).
 - The crossbar and MSHR proofs vary only a few bits of each key, ID and
   record.
 - Each proof file of ``make formal`` and each run of ``scripts/mutants.py``
@@ -331,8 +344,10 @@ Verification
   wall-clock backstop of 5,400 s (10,800 s for an equivalence proof). An
   earlier wall-clock limit of 1,200 s per proof file failed CI on an
   eight-core machine with every target side by side, where the MSHR answer
-  bound (255 s on its own) did not finish, and the MSHR proof baselines of
-  ``make mutants`` failed the same way. A machine loaded by other work can
+  bound did not finish, although on its own it finished well within that
+  limit, and the MSHR proof baselines of ``make mutants`` failed the same
+  way. These runs were on an earlier tree, and the answer bound has not
+  been timed on its own on this tree. A machine loaded by other work can
   still reach the wall-clock backstop.
 - The MSHR answer bound (``formal/mshr`` task ``bound``) is proved with two
   MSHRs and two waiters, so ``K`` is capped at 2 instead of six kinds, with a
@@ -342,23 +357,26 @@ Verification
 - A failing ``abc pdr`` task of ``formal/mshr`` (``own`` or ``bound``) ends
   as ERROR without a trace or property name, because SymbiYosys's witness
   conversion stops. Run the harness in ``bmc`` mode to see which limit fails.
-- In the coverage run before the walker's clear task, the expression points
-  of ``rtl/pst_walk_ctl.v`` that no test reached needed a
-  walk of over 1,048,575 cycles (2 points), a read and an update answer for
-  one context in one cycle (8 points), or eight walkers for a case that the
-  two-walker build cannot make (1 point).
+- In a coverage run on an earlier tree, before the walker's clear task, the
+  expression points of ``rtl/pst_walk_ctl.v`` that no test reached needed a
+  walk of over 1,048,575 cycles, a read and an update answer for one
+  context in one cycle, or eight walkers for a case that the two-walker
+  build cannot make. The unreached points of that file have not been sorted
+  in this way on this tree.
 - The netlist checks, the layouts and ``make synth`` are outside CI, so a
   change can pass CI and break them.
 - In the CI test run the full-size top-level build counts cover points only,
   so its tests add nothing to the line, branch and expression figures, which
   come from the unit testbenches and the two-core top-level build.
-- The verdicts of coverage-instrumented and plain builds were compared on 14
-  unit tests and one mutant only.
+- The verdicts of coverage-instrumented and plain builds were compared on
+  part of the unit tests and one mutant only, on an earlier tree, and not
+  again on this tree.
 - Expression coverage is reported per file but is not a pass condition, and
   plain continuous assignments are measured only with toggle coverage
   (``PST_COVERAGE_TOGGLE=1``), which CI does not run.
 - Mutation row 28 is proved equivalent by a SymbiYosys miter at two cores and
-  two slices only; at full size the induction did not finish in 31 minutes.
+  two slices only. At full size the induction did not finish in a run on an
+  earlier tree, and it has not been run again on this tree.
 - A mutation row whose line is deleted while an identical line remains is
   applied to that other line, and a row whose text is gone does not fail
   ``make mutants``.
@@ -392,15 +410,18 @@ Verification
   sizes and the round-robin fill pick. Protocol models, section What the models
   leave out, lists the rest.
 - Progress of the two-set slice configurations is checked only with lookups
-  of one context, because the full-size progress check runs in one thread
-  and ran past the 300 s limit on a loaded machine.
-- ``make model`` stays outside CI. The whole set took 14.4
-  processor-minutes on two threads on a quiet machine, before the park push
-  became one procedure (28.2 on this tree beside other work), which would add about a sixth to the processor time
-  of the two-core CI run.
+  of one context, because the full-size progress check runs in one thread.
+  In a ``make model`` run on an earlier tree, before the fill window was
+  modelled, it ran past the 300 s limit on a loaded machine. It has not
+  been run at full size on this tree.
+- ``make model`` stays outside CI, because it would add a sizeable share to
+  the processor time of the two-core CI run. On this tree ``make model``
+  took 28.2 processor-minutes on two threads beside other work.
 - ``axi_port_stall`` reaches a read taken in its cancel cycle only on some
-  seeds (4 of seeds 4 to 9), and the memory-port unit testbench's coverage of
-  retry exhaustion and write errors also depends on the seed.
+  seeds, as a sweep of a few seeds on an earlier tree showed, and the
+  memory-port unit testbench's coverage of retry exhaustion and write
+  errors also depends on the seed. The sweep has not been run again on
+  this tree.
 - No mutation row covers the clear of every matching way after a failed
   permission check. The operators of ``scripts/mutants.py`` cannot turn it
   back into the clear of the picked way alone, and ``l2slice_global_store``
