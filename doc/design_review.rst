@@ -157,10 +157,10 @@ First review
        runs unit by unit at reduced sizes (Synthesis and layout, section
        Layout decision). ``make synth`` maps the whole two-core,
        two-slice build to 879,642 cells. The current unit figures are in
-       Synthesis and layout, section Results. Nine units have a finished layout that
-       passes at both corners, the ``walk`` layout on earlier RTL, and
-       ``l1tlb`` and ``l2slice`` have none (Synthesis and layout, section
-       Layout results).
+       Synthesis and layout, section Results. Nine units have a finished
+       layout of this tree's RTL that passes at both corners (``make
+       pnr``), and ``l1tlb`` and ``l2slice`` have none (Synthesis and
+       layout, section Layout results).
 
 Second review
 -------------

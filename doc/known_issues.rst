@@ -56,7 +56,7 @@ figure is from.
      - every unit met the 222 ps margin on earlier RTL; the least was ``pst_pwc`` with 226.7 ps. Not rerun on this tree
      - ``syn/synth.sh <unit>``, see Synthesis and layout, section Results
    * - layout, unit by unit at reduced sizes
-     - ``sdn``, ``axi``, ``csr``, ``xbar``, ``ras``, ``adupd``, ``pwc``, ``itlb`` and ``walk`` pass at both corners (README table; ``walk`` on RTL before the three-cycle walk-cache lookup, and on this tree's walker it reached global routing with 230.7 ps setup slack at WC); ``l1tlb`` did not finish detailed routing and ``l2slice`` has no layout
+     - ``sdn``, ``axi``, ``csr``, ``xbar``, ``ras``, ``adupd``, ``pwc``, ``itlb`` and ``walk`` pass at both corners on this tree's RTL of each unit (README table); ``l1tlb`` did not finish detailed routing and ``l2slice`` stopped after global routing, each after two attempts
      - ``syn/pnr.sh <unit>`` (``make pnr``)
    * - reset of the netlist from X in Icarus
      - on this tree: passed, 2,665 checks on the two-core netlist of 673,753 cells (1,306 s of synthesis, 6.2 GB peak in the Icarus compile). A copy of an earlier tree's netlist with one flop's reset removed failed it
@@ -141,13 +141,6 @@ Timing, synthesis and layout
   whose command is not recorded. The cause was not investigated.
 - Unit timing is on unplaced netlists, without wire delay or buffering,
   and hold is checked only in layout.
-- The ``walk`` layout (40,900 cells, routed clean) is of the RTL with the
-  two-cycle walk-cache lookup. The walker's answer pipelines grew by one
-  stage with the three-cycle lookup, and that RTL has no finished layout.
-  Its run reached global routing with 40,991 cells and 230.7 ps of setup
-  slack at WC and was stopped in detailed routing to free the machine.
-  Three attempts on the earlier RTL were stopped in detailed routing, once
-  for lack of memory and twice for time.
 - ``l1tlb`` (the DTLB at 8 entries with both data ports) has no finished
   layout. Two attempts reached detailed routing with 60,178 cells. The
   first was stopped when the machine shut down, and the second after its

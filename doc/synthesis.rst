@@ -874,12 +874,12 @@ routing along the edges of the small units.
      - passes: every net routed, no DRC or antenna violation
    * - ``walk``
      - ``NUM_SLICES=2``, ``NUM_WALKERS=2``
-     - 40,900
-     - 5,326.6
-     - 254.2
-     - 28.4
-     - 747.3
-     - 0.8
+     - 40,991
+     - 5,330.0
+     - 278.8
+     - 31.7
+     - 710.2
+     - 1.1
      - passes: every net routed, no DRC or antenna violation
 
 ``sdn`` took 21 minutes and ``axi`` 29 minutes on a shared machine. Their
@@ -924,19 +924,13 @@ worst setup path at WC runs from the fill input ``fill_mqid`` to the
 response register ``l1_rsp_va_q`` through the input budget, and its worst
 hold path at BC, with 1.8 ps, ends at an entry's valid flop ``l1_vld_q``.
 
-``walk`` took 107 minutes in its fourth attempt, the first with no other unit
-routing beside it for most of the time, 36 minutes of it in detailed routing
-at 12.2 GB peak. It is of the RTL with the two-cycle walk-cache lookup, before
-the walker's answer pipelines (``PWC_LAT`` deep) grew by one stage and before
-the per-walk clears moved into one task. A Yosys equivalence check of the old
-and new ``pst_walk_ctl``, at 8 and 2 walkers, was run when the clears moved,
-but no script or make target in the tree repeats it. Three earlier attempts
-were stopped in detailed routing, once for lack of memory and twice for time.
-A run on this tree's walker RTL (three-cycle walk-cache lookup and clear task)
-reached global routing with 40,991 cells, 5,330.0 um2 and 230.7 ps of setup
-slack at WC, and was stopped at 90 % of its first detailed-routing iteration
-(4,896 violations, 10.7 GB) after 125 minutes beside other builds, to free the
-machine for a CI run.
+``walk``, on this tree's RTL (the three-cycle walk-cache lookup and the
+clear task), took 106 minutes, 70 of them in detailed routing at 12.2 GB
+peak, with a CI run on two other cores beside it. Its worst setup path at WC
+runs from the step engine's context register ``eng_ctx`` to an update value
+register ``w_af_val``. Earlier attempts on older RTL were stopped in detailed
+routing, once for lack of memory and three times for time or to free the
+machine.
 
 The other units have no finished layout:
 

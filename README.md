@@ -7,8 +7,7 @@ mode with nested x86-64 guest tables over a four-level host stage 2, and in
 guest mode with stage 2 off. It is written in Verilog-2005 and runs on one
 clock (450 MHz target in ASAP7) and one active-low asynchronous reset.
 
-This is release 1.0. The figures below come from runs of this tree, apart
-from the `walk` layout row, as said under the layout table.
+This is release 1.0. The figures below come from runs of this tree.
 
 ```
  lookup ports (3 per core)                        invalidation ports
@@ -144,14 +143,12 @@ BC the fast corner, all routed with no DRC or antenna violation):
 | `xbar` | `NUM_CORES=2`, `NUM_SLICES=2` | 13,498 | 1,684.3 | 217.9 | 24.0 | 624.6 | 0.8 |
 | `pwc` | 8 entries in each of `S1WC`, `S2WC`, `NTLB` | 27,188 | 3,931.5 | 93.5 | 38.0 | 850.8 | 0.4 |
 | `itlb` | `ENTRIES=8`, `NUM_PORTS=1`, `IS_ITLB=1` | 37,163 | 5,172.7 | 222.5 | 28.5 | 693.4 | 1.8 |
-| `walk` | `NUM_SLICES=2`, `NUM_WALKERS=2` | 40,900 | 5,326.6 | 254.2 | 28.4 | 747.3 | 0.8 |
+| `walk` | `NUM_SLICES=2`, `NUM_WALKERS=2` | 40,991 | 5,330.0 | 278.8 | 31.7 | 710.2 | 1.1 |
 
 Each row is measured by `syn/pnr.sh <unit>`, which `make pnr` runs for
-every unit. The `walk` row is of the walker before its answer pipelines grew
-by one stage with the three-cycle walk-cache lookup and before its per-walk
-clears moved into one task. A run on this tree's walker reached global
-routing with 230.7 ps of setup slack at WC. `l1tlb` (the DTLB with both
-ports) and `l2slice` have no finished layout (Synthesis and layout, section
+every unit, on this tree's RTL of that unit. `l1tlb` (the DTLB with both
+ports) and `l2slice` have no finished layout, because their detailed routes
+need most or all of this machine's 23 GB (Synthesis and layout, section
 Layout results).
 
 ## Known issues
