@@ -101,6 +101,10 @@ CI:
 Timing, synthesis and layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+- ``rst_n`` gates ``lk_req_ready`` and the L1 replay select through logic
+  (``pst_l1tlb``, ``pst_l1_slots``), so that no lookup is taken while the
+  L1 is in reset. Timing and reset checks see a path from the reset input
+  to that output.
 - In ``make synth`` of this tree's RTL the S1WC replacement path of
   ``pst_pwc`` (touch bits, victim choice over 64 entries, fill enable)
   clears the 222 ps margin by 8.0 ps only. The mapping of a stage moves by
@@ -317,6 +321,33 @@ Design
 Verification
 ~~~~~~~~~~~~
 
+- The top-level builds bind the port, no-stale, walk-once and cover
+  checkers (and the L1 checkers in the two-core build). The other unit
+  checkers run only in their unit testbenches, and the L1 answer-bound
+  assertion is off in the two-core top-level build.
+- The L1 error-count tests turn the duplicate-entry check off for the whole
+  run (``+l1_sva_no_dup``), although only their last phase plants a
+  duplicate.
+- The unit testbenches of the L2 slice, the walk caches and the walker, and
+  the checkers ``pst_nostale_sva`` and ``pst_walk_once_sva``, take the
+  invalidation coverage and the epoch rule from the design's own
+  ``rtl/include/pst_inv_match.vh``, so a wrong rule there is shared by the
+  design and those checks. The top-level reference model has its own.
+- Some expected values follow the design's state: the L1 victim in the L1
+  unit tests comes from the entries' used bits, the expected L2 and NTLB
+  parity counts from the entries that the injector finds, and the answer
+  and park bounds of the slice unit tests grow with the time the slice's
+  own MSHRs stay busy.
+- ``sdn_random_s1``, ``sdn_random_s2``, ``sdn_random_2c`` and ``sdn_reset``
+  allow 400 cycles per command instead of the 48-cycle bound, which only
+  ``sdn_directed``, ``sdn_bound`` and ``top_perf_inv`` hold the unit to.
+- Some counts are printed but not checked: the worst PCID-flush latency of
+  ``top_sat_pcid`` (bounded only by the 20,000-cycle wait), and the resets,
+  context switches and cross-core lookups of the top-level random tests,
+  where one of three lookups per error page must carry the right cause.
+- The answer checks of ``top2_l2_fill_window`` and ``top2_wc_inv_sweep``
+  allow far more cycles than the 200,000-cycle wait of the test, so a
+  late answer fails the test by that wait, not by the bound.
 - The L1 checkers run in the L1 unit tests and the two-core top-level build
   only, not in the full-size top-level tests.
 - Coverage builds instrument ``rtl/`` only (``dv/coverage.vlt``), so lines of
