@@ -322,7 +322,8 @@ Verification
 ~~~~~~~~~~~~
 
 - The top-level builds bind the port, no-stale, walk-once and cover
-  checkers (and the L1 checkers in the two-core build). The other unit
+  checkers, and the two-core build also the L1 checkers, which the
+  full-size top-level tests therefore do not run. The other unit
   checkers run only in their unit testbenches, and the L1 answer-bound
   assertion is off in the two-core top-level build.
 - The L1 error-count tests turn the duplicate-entry check off for the whole
@@ -348,8 +349,6 @@ Verification
 - The answer checks of ``top2_l2_fill_window`` and ``top2_wc_inv_sweep``
   allow far more cycles than the 200,000-cycle wait of the test, so a
   late answer fails the test by that wait, not by the bound.
-- The L1 checkers run in the L1 unit tests and the two-core top-level build
-  only, not in the full-size top-level tests.
 - Coverage builds instrument ``rtl/`` only (``dv/coverage.vlt``), so lines of
   the checkers and testbenches are not measured. The checkers' cover points
   are kept.
