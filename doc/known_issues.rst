@@ -321,8 +321,9 @@ Design
 Verification
 ~~~~~~~~~~~~
 
-- The top-level builds bind the port, no-stale, walk-once and cover
-  checkers, and the two-core build also the L1 checkers, which the
+- The top-level builds bind the port, duplicate-way, no-stale and
+  walk-once checkers (and the cover checker when built with coverage), and
+  the two-core build also the L1 checkers, which the
   full-size top-level tests therefore do not run. The other unit
   checkers run only in their unit testbenches, and the L1 answer-bound
   assertion is off in the two-core top-level build.
