@@ -1028,16 +1028,11 @@ or one output bit inverted) for ``PST_NETLIST``.
        flop removed (a deliberate test bug) fails 200 checks, with
        ``lk_req_ready`` X from cycle 6 after reset
    * - ``make netlist-test``
-     - the RTL before the reset check, the walk-cache filled bit and the
-       crossbar reset gate, as assignments
-     - the smoke test passes, with the same summary as ``top2_smoke`` on the
-       RTL (10 responses, 50 AXI reads, 16 AXI writes, worst lookup 1,014
-       cycles). The Verilator step took about 8.4 minutes at 4.0 GB and wrote
-       188 C++ files. The clang compile was run outside the script with the
-       command that ``syn/netlist.sh`` now runs, because the run of the script
-       was stopped in its earlier gcc form, so this is not one clean run of
-       the target. A copy with one PA bit of a lookup port inverted has no
-       result, because its full compile did not fit in the time
+     - this tree, as assignments
+     - the smoke test passes (10 responses, 10 checked by the model, 50 AXI
+       reads, 16 AXI writes, worst lookup 1,089 cycles). The Verilator step
+       took 450 s at 4.2 GB, the clang compile 291 s with four jobs and the
+       run 6.7 s
    * - ``tb_reset.v`` in Icarus on the RTL
      - the RTL before the reset check
      - passes, 2,665 checks, and fails 205 checks with the reset of
