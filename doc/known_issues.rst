@@ -62,7 +62,7 @@ figure is from.
      - on this tree: passed, 2,665 checks on the two-core netlist of 673,753 cells (1,306 s of synthesis, 6.2 GB peak in the Icarus compile). A copy of an earlier tree's netlist with one flop's reset removed failed it
      - ``make netlist-reset`` (outside CI)
    * - two-core smoke test on the netlist
-     - on this tree: passed, 10 lookups answered and checked by the model, in one run of the target (Verilator step 450 s at 4.2 GB, clang compile 291 s, run 6.7 s)
+     - on this tree: passed, 10 lookups answered and checked by the model, in one run of the target (Verilator step 450 s at 4.2 GB, clang compile 291 s, run 6.7 s). A copy of the netlist with ``lk_rsp_pa[14]`` inverted (a deliberate test bug) failed it with 3 wrong answers
      - ``make netlist-test`` (outside CI)
    * - protocol models
      - on this tree, 34 of 34 configurations give their expected result, 28.2 processor-minutes (1,571 s) on two threads on a loaded machine; ``slice_progress`` and ``slice_rtl_progress`` check progress with lookups of one context (Protocol models)
@@ -177,8 +177,6 @@ Timing, synthesis and layout
 - The port delays of the unit layouts are taken from one flop's clock pin,
   so the neighbour's clock insertion delay is assumed equal to the unit's own
   and skew between flops is left to the 50 ps uncertainty.
-- ``make netlist-test`` has not been shown to fail: a netlist copy with one
-  PA bit inverted did not finish its full recompile in the time given.
 - ``make netlist-test`` runs only the 10-lookup two-core smoke test, without
   the L1 and no-stale checkers or the fault injectors, from random two-state
   flop values. It needs clang, because gcc took far more memory for some of

@@ -1032,7 +1032,8 @@ or one output bit inverted) for ``PST_NETLIST``.
      - the smoke test passes (10 responses, 10 checked by the model, 50 AXI
        reads, 16 AXI writes, worst lookup 1,089 cycles). The Verilator step
        took 450 s at 4.2 GB, the clang compile 291 s with four jobs and the
-       run 6.7 s
+       run 6.7 s. A copy with ``lk_rsp_pa[14]`` inverted (a deliberate test
+       bug, ``PST_NETLIST``) fails it with 3 wrong answers
    * - ``tb_reset.v`` in Icarus on the RTL
      - the RTL before the reset check
      - passes, 2,665 checks, and fails 205 checks with the reset of
