@@ -40,11 +40,11 @@ figure is from.
    * - line, branch and expression coverage of the RTL
      - on this tree: 99.7 % lines, 99.2 % branches, 98.6 % expressions (every file above 90 %; the least lines 98.8 % and branches 96.0 % in ``pst_l2slice.v``, the least expressions 94.9 % in ``pst_ras.v``), 65 of 65 cover points hit
      - ``make coverage``
-   * - mutation table in CI, rows 1 to 30 and 68 to 76 (deliberate test bugs)
-     - on this tree: 37 killed, row 16 proved equivalent by ``dv/eqy/row16.eqy`` and row 28 by ``dv/eqy/row28.sby``, none survived; rows 68 to 70 and 74 to 76 are killed by the walker and MSHR proofs
+   * - mutation table in CI, rows 1 to 30, the drawn rows (deliberate test bugs)
+     - on this tree: 28 killed, row 16 proved equivalent by ``dv/eqy/row16.eqy`` and row 28 by ``dv/eqy/row28.sby``, none survived (55.1 processor-minutes: baselines 21.4, rows 24.5, equivalence proofs 9.2)
      - ``make mutants``
    * - the placed mutation rows, 31 to 77
-     - on this tree's RTL, 46 rows: 45 killed, row 57 proved equivalent by ``dv/eqy/row57.eqy``, none survived. ``scripts/mutants.py run --rows 31-77 --jobs 2`` (86.7 processor-minutes beside a layout) ran before the arbiter testbench, so row 48 survived its old test ``l2slice_starve``; ``scripts/mutants.py run --rows 48`` then killed it with ``rr_arb_random``. The whole table has not been run as one ``make mutants-all``
+     - on this tree's RTL, 46 rows: 45 killed, row 57 proved equivalent by ``dv/eqy/row57.eqy``, none survived. ``scripts/mutants.py run --rows 31-77 --jobs 2`` (86.7 processor-minutes beside a layout) ran before the arbiter testbench, so row 48 survived its old test ``l2slice_starve``; ``scripts/mutants.py run --rows 48`` then killed it with ``rr_arb_random``. Rows 68 to 76 were killed again on this tree's RTL by the walker and MSHR proofs and ``l2slice_starve``, in a ``make mutants`` run that still held them. The whole table has not been run as one ``make mutants-all``
      - ``make mutants-all`` (outside CI)
    * - CI wall time, two cores
      - on the earlier tree: 47.5 minutes (2,851 s) and 94.8 processor-minutes on ``taskset -c 0,1`` with ``nproc`` 2: test 2,847 s (43.5), formal 1,965 s (11.5), mutants 1,691 s (37.3), elab 793 s (1.8), lint 395 s (0.6), coverage 3 s (0.1), with other processes kept off those two cores. Not measured on this tree
@@ -448,9 +448,10 @@ Verification
   increment wraps by itself, and at another size a pointer past the last
   index picks the lowest requester, as zero does. Only a probe and this
   reasoning show it, and it was left in place.
-- CI runs mutation rows 1 to 30 and rows 68 to 76 (the walker and MSHR
-  proof rows and three ``l2slice_starve`` rows). The other
-  placed rows run in ``make mutants-all``, outside CI.
+- CI runs mutation rows 1 to 30, the drawn rows. The placed rows 31 to 77,
+  with the walker and MSHR proof rows 68 to 76, run in ``make
+  mutants-all``, outside CI, because the proof baselines of rows 68 to 76
+  took ``make mutants`` from 55.1 to 75.0 processor-minutes on two cores.
 - For mutation row 76, SymbiYosys's trace converter crashes after
   ``abc pdr`` finds a counterexample, and ``scripts/mutants.py`` counts the
   engine's verdict.
