@@ -9,14 +9,10 @@ Check results
 -------------
 
 The rows marked "this tree" come from one ``.ci/run`` of a clean clone of
-this tree with ``PST_JOBS=4`` on the eight-core machine (all six targets
-pass, 2,983 s wall, 222.8 processor-minutes), during whose first 25 minutes
-a layout also ran. The two-core time of ``.ci/run`` was last measured on an
-earlier tree, before the three-cycle walk-cache lookup, the walker's clear
-task, the L2 hit check's shared permission function, the clear of every
-matching L2 way, the rewritten walker and MSHR proofs, the processor-time
-limits and five new tests. Each row below says which tree and which run its
-figure is from.
+this tree (commit 1c6712b, whose later commits change documents only) with
+an empty HOME on two cores (``taskset -c 0,1``, ``nproc`` 2), while a
+layout and the netlist checks ran on other cores of the machine. Each row
+below says which tree and which run its figure is from.
 
 .. list-table::
    :header-rows: 1
@@ -26,16 +22,16 @@ figure is from.
      - result
      - command
    * - lint, both builds
-     - clean (waivers with reasons), on this tree
+     - clean (waivers with reasons), on this tree (995 s wall, 0.8 processor-minutes)
      - ``make lint``
    * - tests
      - on this tree: 173 tests, 172 pass and ``top2_random_dupway`` fails as listed in ``dv/known_failures.txt``
      - ``make test``
    * - elaboration, both builds
-     - no latch, loop, undriven or multiply driven net; 198 registers without asynchronous reset, each waived with its reason in ``rtl/reset_waivers.txt``, none holding control state; on this tree
+     - no latch, loop, undriven or multiply driven net; 198 registers without asynchronous reset, each waived with its reason in ``rtl/reset_waivers.txt``, none holding control state; on this tree (2,042 s wall, 3.1 processor-minutes)
      - ``make elab``
    * - proofs
-     - on this tree, all seven proof files pass (1,129 s wall and 16.4 processor-minutes beside the other targets): ``formal/sdn`` (shootdown, abc pdr), ``formal/nostale`` (no stale fill, abc pdr), ``formal/xbar`` (delivery, credits, fairness, return order and records, unbounded), ``formal/walk`` and ``formal/walk`` two-slice (no result without a request, at most one result and the answer bound, all unbounded by k-induction at a walk limit of 16) and ``formal/mshr`` (ownership, single answers, own page and MSHR answer bound, unbounded)
+     - on this tree, all seven proof files pass (1,839 s wall and 12.1 processor-minutes on two cores beside the other targets), each task in its own SymbiYosys process: ``formal/sdn`` (shootdown, abc pdr), ``formal/nostale`` (no stale fill, abc pdr), ``formal/xbar`` (delivery, credits, fairness, return order and records, unbounded), ``formal/walk`` and ``formal/walk`` two-slice (no result without a request, at most one result and the answer bound, all unbounded by k-induction at a walk limit of 16) and ``formal/mshr`` (ownership, single answers, own page and MSHR answer bound, unbounded)
      - ``make formal``
    * - line, branch and expression coverage of the RTL
      - on this tree: 99.7 % lines, 99.2 % branches, 98.6 % expressions (every file above 90 %; the least lines 98.8 % and branches 96.0 % in ``pst_l2slice.v``, the least expressions 94.9 % in ``pst_ras.v``), 65 of 65 cover points hit
