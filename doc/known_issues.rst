@@ -25,7 +25,7 @@ below says which tree and which run its figure is from.
      - clean (waivers with reasons), on this tree (995 s wall, 0.8 processor-minutes)
      - ``make lint``
    * - tests
-     - on this tree: 173 tests, 172 pass and ``top2_random_dupway`` fails as listed in ``dv/known_failures.txt``
+     - on this tree: 186 tests, 184 pass, and ``top2_random_dupway`` and ``top2_s2_root_move`` fail as listed in ``dv/known_failures.txt``
      - ``make test``
    * - elaboration, both builds
      - no latch, loop, undriven or multiply driven net; 198 registers without asynchronous reset, each waived with its reason in ``rtl/reset_waivers.txt``, none holding control state; on this tree (2,042 s wall, 3.1 processor-minutes)
@@ -43,7 +43,7 @@ below says which tree and which run its figure is from.
      - on this tree's RTL, 46 rows: 45 killed, row 57 proved equivalent by ``dv/eqy/row57.eqy``, none survived. ``scripts/mutants.py run --rows 31-77 --jobs 2`` (86.7 processor-minutes beside a layout) ran before the arbiter testbench, so row 48 survived its old test ``l2slice_starve``; ``scripts/mutants.py run --rows 48`` then killed it with ``rr_arb_random``. Rows 68 to 76 were killed again on this tree's RTL by the walker and MSHR proofs and ``l2slice_starve``, in a ``make mutants`` run that still held them. The whole table has not been run as one ``make mutants-all``
      - ``make mutants-all`` (outside CI)
    * - CI wall time, two cores
-     - on the earlier tree: 47.5 minutes (2,851 s) and 94.8 processor-minutes on ``taskset -c 0,1`` with ``nproc`` 2: test 2,847 s (43.5), formal 1,965 s (11.5), mutants 1,691 s (37.3), elab 793 s (1.8), lint 395 s (0.6), coverage 3 s (0.1), with other processes kept off those two cores. Not measured on this tree
+     - on this tree: 127.9 minutes (7,673 s) and 161.0 processor-minutes on ``taskset -c 0,1`` with ``nproc`` 2, all six targets passing: test 7,666 s (89.6), mutants 2,880 s (55.3), elab 2,042 s (3.1), formal 1,839 s (12.1), lint 995 s (0.8), coverage 7 s (0.1). The target is 80 minutes and the limit 120, so both are missed (see Verification)
      - ``.ci/run``
    * - slow-corner timing of the two-core build, unplaced
      - on this tree's RTL: 879,642 cells; setup met, worst slack 230.0 ps, no endpoint under the 222 ps margin; worst path between units 555.5 ps
@@ -200,10 +200,10 @@ Design
   values of the interface specification (section Parameters) builds without
   an error.
 - The answer-time bound is loose, because the L1 terms replace the crossbar
-  hold time by ``T_L2``. On an earlier tree the bound that
-  ``top_bound_stress`` prints for a data lookup was longer than any test
-  run (at most 2,000,000 cycles), so no top-level test can fail on a late
-  answer. That bound has not been read again on this tree. A lost
+  hold time by ``T_L2``. The bound that ``top_bound_stress`` prints in
+  ``make test`` on this tree is 12,299,893 cycles for a data lookup, longer
+  than any test run (at most 2,000,000 cycles), so no top-level test can
+  fail on a late answer. A lost
   or starved lookup is caught by the testbench's limit of 100,000 cycles
   for an open lookup and by the monitor's check that no lookup is open at
   the end. The L1 terms are derived from the RTL, not proven.
@@ -307,6 +307,15 @@ Design
 Verification
 ~~~~~~~~~~~~
 
+- The two-core CI run of this tree took 127.9 minutes, over the
+  80-minute target, the 120-minute limit and the requirements' half-hour
+  aim. Its 161 processor-minutes alone would fill two cores for
+  about 81 minutes, and most of them go to the coverage-instrumented test
+  builds, the mutation rows with their baselines and equivalence proofs,
+  and the proofs. The rest of the wall time was cores waiting: a layout and
+  the netlist checks held most of the machine's memory, so the test runner
+  often kept to one build at a time. No two-core run on a quiet machine
+  has been made on this tree.
 - The top-level builds bind the port, duplicate-way, no-stale and
   walk-once checkers (and the cover checker when built with coverage), and
   the two-core build also the L1 checkers, which the
