@@ -165,7 +165,8 @@ Shootdown broadcast
 -------------------
 
 A batch of ``N`` descriptors is broadcast in ``N`` consecutive cycles with
-``bc_valid``. ``bc_first`` marks the first, ``bc_last`` the last, and
+``bc_valid``. The crossbar takes ``bc_valid`` alone, for the crossed bits
+of `Answer-only requests`_. ``bc_first`` marks the first, ``bc_last`` the last, and
 ``bc_single`` is set on a batch of one. ``bc_epoch`` carries the batch's new
 epoch on every descriptor and ``epoch`` is the shootdown unit's current
 epoch. The L1s, the slices and the walk caches take the new epoch at the
@@ -188,6 +189,63 @@ receiver's current epoch, whether the last batch held one descriptor, and
 whether that descriptor covers the fill. A dropped translation is requested
 again by its requester. Faults and errors are never cached and are delivered
 whatever their epoch.
+
+Answer-only requests
+--------------------
+
+A request that was outstanding when a descriptor retired its context carries
+the answer-only mark. Its result is still returned to every requester that
+waits for it, but it is written into no L1 entry, no L2 entry and no walk
+cache, and no later miss merges into it. ``pst_inv_marks`` decides which
+descriptors mark which contexts. It compares the mode, VMID and tag ID only,
+so every holder of a request of one context takes the same decision for the
+same descriptor.
+
+The mark travels in the ``MREQ`` record (``MREQ_MARK_LSB``), and so in
+``SREQ`` and in the walk request, and the answer-only flag of a result travels
+in the ``RREC`` record (``RREC_AO_LSB``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - holder
+     - how it takes the mark
+   * - L1 pending slot, replays included
+     - Registered compare: the descriptor is registered, compared with every
+       slot's context in the next cycle, and the mark is set at the end of
+       that cycle. A slot that hands its request to a miss-queue entry in
+       that cycle passes the compare result on.
+   * - L1 miss-queue entry
+     - Compares every descriptor while it is allocated, takes the mark of
+       the slot that allocates it and ORs in the mark of a marked slot that
+       joins it. A marked entry takes no new waiter.
+   * - Miss request on ``mreq``
+     - The entry's mark ORed with the entry's match in the cycle in which
+       the crossbar accepts the request.
+   * - Crossbar request register, slice input queue, slice S0 to S3
+     - A crossed bit, set by any ``bc_valid`` at all in a cycle in which the
+       request is held there, including the cycle in which the next holder
+       takes it. The crossbar has ``sdn_bc_valid`` for this alone.
+   * - MSHR, park and replay entry
+     - Takes the request's mark ORed with its crossed bit, and compares every
+       descriptor while it holds the request. A marked MSHR takes no merge
+       and no fill-window join, and does not write the L2.
+   * - Walk request on ``wreq``
+     - The MSHR's mark ORed with the MSHR's match in the cycle in which the
+       walker accepts the request.
+   * - Walk context
+     - Takes the request's mark, compares the descriptor of the cycle in
+       which it is loaded and of every later cycle until its result leaves.
+       A marked context issues no S1WC, S2WC or NTLB fill, returns its
+       result with ``RREC_AO`` set, and stays marked through every restart.
+
+A slice forwards a walk result with ``RREC_AO`` set when the result has it
+set or the MSHR is marked. An L1 writes a fill only if the fill's ``RREC_AO``
+is clear and its miss-queue entry is unmarked, and the epoch rule still
+applies to the fills that it writes. A fill that the epoch rule drops is
+asked for again with the entry's mark kept. Hits of the L1 and of the L2 are
+unchanged, because the entries that they read were all written by unmarked
+requests.
 
 Error events
 ------------

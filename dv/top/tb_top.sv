@@ -931,6 +931,7 @@ module tb_top;
     `include "pst_top_tests_spec.svh"
     `include "pst_top_tests_wc.svh"
     `include "pst_top_tests_s2root.svh"
+    `include "pst_top_tests_mark.svh"
   endclass
 
 
@@ -973,6 +974,7 @@ module tb_top;
     begin
       bit found;
       pst_tests::run_spec_test(test_name, found);
+      if (!found) pst_tests::run_mark_test(test_name, found);
       if (!found) pst_tests::run_test(test_name);
     end
     pst_tests::finish_test();

@@ -143,14 +143,15 @@ localparam CTX_S1ROOT_LSB = CTX_TAGID_LSB + TAGID_W;
 localparam CTX_S2ROOT_LSB = CTX_S1ROOT_LSB + PN_W;
 localparam CTX_W = CTX_S2ROOT_LSB + PN_W;
 
-// Miss request, L1 to crossbar {ctx, core, user, acc, vpn, mqid}
+// Miss request, L1 to crossbar {mark, ctx, core, user, acc, vpn, mqid}
 localparam MREQ_MQID_LSB = 0;
 localparam MREQ_VPN_LSB = MREQ_MQID_LSB + MQ_ID_W;
 localparam MREQ_ACC_LSB = MREQ_VPN_LSB + PN_W;
 localparam MREQ_USER_LSB = MREQ_ACC_LSB + ACC_W;
 localparam MREQ_CORE_LSB = MREQ_USER_LSB + 1;
 localparam MREQ_CTX_LSB = MREQ_CORE_LSB + CORE_W;
-localparam MREQ_W = MREQ_CTX_LSB + CTX_W;
+localparam MREQ_MARK_LSB = MREQ_CTX_LSB + CTX_W;
+localparam MREQ_W = MREQ_MARK_LSB + 1;
 
 // Slice request, crossbar to slice {src TLB, miss request}
 localparam SREQ_MREQ_LSB = 0;
@@ -160,7 +161,7 @@ localparam SREQ_W = SREQ_SRC_LSB + TLB_ID_W;
 // Walk request, slice to walker {miss request with MSHR id in the mqid field}
 localparam WREQ_W = MREQ_W;
 
-// Response record for fills and walk results
+// Response record for fills and walk results, with the answer-only flag on top
 localparam RREC_STATUS_LSB = 0;
 localparam RREC_SIZE_LSB = RREC_STATUS_LSB + STATUS_W;
 localparam RREC_GSIZE_LSB = RREC_SIZE_LSB + SIZE_W;
@@ -175,7 +176,8 @@ localparam RREC_FCAUSE_LSB = RREC_FLEVEL_LSB + 2;
 localparam RREC_FTABLE_LSB = RREC_FCAUSE_LSB + CAUSE_W;
 localparam RREC_FIPA_LSB = RREC_FTABLE_LSB + 1;
 localparam RREC_EPOCH_LSB = RREC_FIPA_LSB + PA_W;
-localparam RREC_W = RREC_EPOCH_LSB + EPOCH_W;
+localparam RREC_AO_LSB = RREC_EPOCH_LSB + EPOCH_W;
+localparam RREC_W = RREC_AO_LSB + 1;
 
 // RAS event {addr, core, class}
 localparam RAS_CLASS_W = 3;

@@ -205,6 +205,37 @@ function automatic pst_inv_stales_walk;
   end
 endfunction
 
+// Outstanding requests that a descriptor makes answer-only
+// Only the types that retire a whole context mark, and they mark by context
+// alone, so that a request walked through a root or a VMID that software has
+// given up is answered but never cached.
+function automatic pst_inv_marks;
+  input [INVD_W-1:0] desc;
+  input [MODE_W-1:0] r_mode;
+  input [VMID_W-1:0] r_vmid;
+  input [TAGID_W-1:0] r_tagid;
+  reg [INV_TYPE_W-1:0] d_type;
+  reg vmid_eq;
+  reg tagid_eq;
+  reg guest;
+  reg host;
+  begin
+    d_type = desc[INVD_TYPE_LSB+:INV_TYPE_W];
+    vmid_eq = (desc[INVD_VMID_LSB+:VMID_W] == r_vmid);
+    tagid_eq = (desc[INVD_TAGID_LSB+:TAGID_W] == r_tagid);
+    guest = pst_mode_guest(r_mode);
+    host = (r_mode == MODE_HOST);
+    case (d_type)
+      INV_GUEST_PCID: pst_inv_marks = guest && vmid_eq && tagid_eq;
+      INV_GUEST_GLOBAL: pst_inv_marks = guest && vmid_eq;
+      INV_GUEST_ALL: pst_inv_marks = guest && vmid_eq;
+      INV_HOST_ASID: pst_inv_marks = host && tagid_eq;
+      INV_S2_VMID: pst_inv_marks = guest && vmid_eq;
+      default: pst_inv_marks = 1'b0;
+    endcase
+  end
+endfunction
+
 // Fill acceptance by epoch. A fill one epoch old is kept only after a
 // single-descriptor batch that does not cover it; the caller passes that
 // coverage in.

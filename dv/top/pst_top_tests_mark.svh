@@ -1,0 +1,8 @@
+// Answer-only mark tests
+
+static task automatic run_mark_test(string name, output bit found);
+  found = 1;
+  case (name)
+    default: found = 0;
+  endcase
+endtask
