@@ -766,6 +766,7 @@ module tb_walk;
     g_nested = 0;
   endfunction
 
+  `include "walk_tb_mark.svh"
   `include "walk_tb_tests.svh"
 
   initial begin

@@ -1539,6 +1539,7 @@ task automatic run_test(string name);
     "table_attrs": t_table_attrs();
     "stale_timeout": t_stale_timeout();
     "batch_epoch": t_batch_epoch();
+    "mark_accept": t_mark_accept();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
