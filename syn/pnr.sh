@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
 # Unit-by-unit layout at reduced sizes
 # Usage: syn/pnr.sh [unit ...]
-#   PST_PNR_WORK=dir sets the work folder (default build/pnr), and
-#   PST_PNR_CHECK_ONLY=1 checks layouts already finished there without running the flow.
+#   PST_PNR_WORK=dir sets the work folder (default build/pnr),
+#   PST_PNR_CHECK_ONLY=1 checks layouts already finished there without running the flow, and
+#   PST_PNR_ROUTE_THREADS=n sets the threads of the steps after global routing (default 4 for
+#   most units, 2 for l1tlb and l2slice, whose detailed routes otherwise need most of the memory).
 set -euo pipefail
 cd "$(dirname "$0")/.."
 root=$PWD
@@ -25,6 +27,7 @@ for unit in $units; do
   unit_work=$work/$unit
   flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$src/syn/config.mk" PST_BUILD="$unit"
     PST_SIZE=reduced WORK_HOME="$unit_work" NUM_CORES=4)
+  case "$unit" in l1tlb | l2slice) route_threads=${PST_PNR_ROUTE_THREADS:-2} ;; *) route_threads=${PST_PNR_ROUTE_THREADS:-4} ;; esac
   mkdir -p "$unit_work"
 
   # Run the flow to the final report
@@ -51,7 +54,7 @@ for unit in $units; do
       done
       unset waited
     fi
-    if ! TMPDIR=/tmp "${flow[@]}" >>"$unit_work/flow.log" 2>&1; then
+    if ! TMPDIR=/tmp "${flow[@]}" NUM_CORES="$route_threads" >>"$unit_work/flow.log" 2>&1; then
       grep -E "ERROR|Error" "$unit_work/flow.log" | head -10
       echo "pnr: $unit flow failed"
       failed=1
@@ -149,6 +152,19 @@ print(f"  cells {metrics.get('finish__design__instance__count__stdcell')} "
       f"macros {metrics.get('finish__design__instance__count__macros')} "
       f"area {metrics.get('finish__design__instance__area')} um2")
 print("  " + ", ".join(f"{name} {value:.1f}" for name, value in figures.items()))
+# Give the peak memory of every step, from the closing line of each step's log
+peaks = {}
+for path in sorted(glob.glob(logs[0] + "/*.log")):
+    for line in open(path, errors="replace"):
+        found = re.search(r"Peak memory: (\d+)KB", line)
+        if found:
+            step = os.path.basename(path)[:-4]
+            peaks[step] = max(peaks.get(step, 0), int(found.group(1)))
+if peaks:
+    step = max(peaks, key=peaks.get)
+    print(f"  peak memory {peaks[step] / 1048576:.1f} GB in {step}")
+else:
+    problems.append("no peak memory in the step logs")
 print(f"  routed {'yes' if sta.get('routed') == '1' else 'no'}, "
       f"DRC {metrics.get('detailedroute__route__drc_errors')}, antenna nets {sta.get('antenna_nets')}")
 for problem in problems:
