@@ -210,7 +210,10 @@ endfunction
 // alone, so that a request walked through a root or a VMID that software has
 // given up is answered but never cached.
 function automatic pst_inv_marks;
+  // The mark ignores the page field of the descriptor.
+  /* verilator lint_off UNUSEDSIGNAL */
   input [INVD_W-1:0] desc;
+  /* verilator lint_on UNUSEDSIGNAL */
   input [MODE_W-1:0] r_mode;
   input [VMID_W-1:0] r_vmid;
   input [TAGID_W-1:0] r_tagid;
