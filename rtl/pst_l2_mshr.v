@@ -22,6 +22,7 @@ module pst_l2_mshr (
     fill_rec,
     fill_grant,
     bc_valid,
+    bc_desc,
     fwd_valid,
     fwd_dest,
     fwd_mqid,
@@ -86,6 +87,7 @@ module pst_l2_mshr (
   output [RREC_W-1:0] fill_rec;
   input fill_grant;
   input bc_valid;
+  input [INVD_W-1:0] bc_desc;
 
   output fwd_valid;
   output [TLB_ID_W-1:0] fwd_dest;
@@ -114,6 +116,7 @@ module pst_l2_mshr (
   reg [NUM_MSHRS-1:0] ms_fill_q;
   reg [NUM_MSHRS-1:0] ms_open_q;
   reg [NUM_MSHRS-1:0] ms_nofill_q;
+  reg [NUM_MSHRS-1:0] ms_mark_q;
   reg [1:0] ms_settle_q[0:NUM_MSHRS-1];
 
   // Waiting requesters
@@ -131,6 +134,7 @@ module pst_l2_mshr (
   reg [RP_CNT_W-1:0] rp_count_q;
   reg rp_busy_q;
   reg [SREQ_W-1:0] rp_req_q[0:NUM_REPLAYS-1];
+  reg [NUM_REPLAYS-1:0] rp_mark_q;
 
   // Walk request register
   reg wq_busy_q;
@@ -145,6 +149,33 @@ module pst_l2_mshr (
   wire [CORE_W-1:0] s3_core = s3_mreq[MREQ_CORE_LSB+:CORE_W];
   wire [MQ_ID_W-1:0] s3_mqid = s3_mreq[MREQ_MQID_LSB+:MQ_ID_W];
   wire [TLB_ID_W-1:0] s3_src = s3_req[SREQ_SRC_LSB+:TLB_ID_W];
+  wire s3_mark = s3_mreq[MREQ_MARK_LSB];
+
+  // Compare the descriptor with every MSHR and park entry
+  reg [NUM_MSHRS-1:0] ms_mark_hit;
+  reg [NUM_REPLAYS-1:0] rp_mark_hit;
+
+  always @* begin : b_mark_hit
+    integer m;
+    integer r;
+
+    for (m = 0; m < NUM_MSHRS; m = m + 1) begin
+      ms_mark_hit[m] = bc_valid && pst_inv_marks(
+        bc_desc,
+        ms_ctx_q[m][CTX_MODE_LSB+:MODE_W],
+        ms_ctx_q[m][CTX_VMID_LSB+:VMID_W],
+        ms_ctx_q[m][CTX_TAGID_LSB+:TAGID_W]
+      );
+    end
+    for (r = 0; r < NUM_REPLAYS; r = r + 1) begin
+      rp_mark_hit[r] = bc_valid && pst_inv_marks(
+        bc_desc,
+        rp_req_q[r][SREQ_MREQ_LSB+MREQ_CTX_LSB+CTX_MODE_LSB+:MODE_W],
+        rp_req_q[r][SREQ_MREQ_LSB+MREQ_CTX_LSB+CTX_VMID_LSB+:VMID_W],
+        rp_req_q[r][SREQ_MREQ_LSB+MREQ_CTX_LSB+CTX_TAGID_LSB+:TAGID_W]
+      );
+    end
+  end
 
   // Permission check of a held translation
   function automatic rec_allows;
@@ -172,9 +203,11 @@ module pst_l2_mshr (
       ms_window[m] = ms_fill_q[m] || (ms_settle_q[m] != 2'd0);
       ms_join_ok[m] = ms_window[m] && !bc_valid &&
           ms_rec_q[m][RREC_EPOCH_LSB+:EPOCH_W] == slice_epoch;
-      ms_writer[m] = ms_valid_q[m] && !ms_nofill_q[m] &&
-          !(ms_state_q[m] == MST_RESP && !ms_window[m] &&
-            ms_rec_q[m][RREC_STATUS_LSB+:STATUS_W] == STATUS_OK);
+      // A marked entry writes nothing more, but a page that it wrote before
+      // the mark counts until its window ends
+      ms_writer[m] = ms_valid_q[m] && !ms_nofill_q[m] && (ms_settle_q[m] != 2'd0 ||
+          (!ms_mark_q[m] && !(ms_state_q[m] == MST_RESP && !ms_window[m] &&
+                              ms_rec_q[m][RREC_STATUS_LSB+:STATUS_W] == STATUS_OK)));
     end
   end
 
@@ -193,7 +226,8 @@ module pst_l2_mshr (
   // keeps a second walk from writing the page into another way. A new entry
   // is no-fill while another entry of its L2 tag may still write. The tag
   // leaves out the stage-2 root, so keys that differ only in that root would
-  // otherwise write the page twice.
+  // otherwise write the page twice. A marked miss joins nothing, so that its
+  // result is never written, and waits out a window that would take it.
   always @* begin : b_search
     integer m;
     integer w;
@@ -213,12 +247,12 @@ module pst_l2_mshr (
           ms_ctx_q[m][CTX_S2ROOT_LSB-1:0] == s3_ctx[CTX_S2ROOT_LSB-1:0];
       key_eq = tag_eq && ms_ctx_q[m][CTX_S2ROOT_LSB+:PN_W] == s3_ctx[CTX_S2ROOT_LSB+:PN_W];
       key_allows = key_eq && ms_window[m] && rec_allows(ms_rec_q[m], s3_acc, s3_user);
-      if ((key_eq && ms_open_q[m]) || (key_allows && ms_join_ok[m])) begin
+      if (!s3_mark && ((key_eq && ms_open_q[m]) || (key_allows && ms_join_ok[m]))) begin
         ms_match_any = 1'b1;
         ms_match_idx = m[MS_W-1:0];
       end
       if (tag_eq && ms_writer[m]) ms_tag_any_writer = 1'b1;
-      if (key_allows && !ms_join_ok[m]) ms_key_wait = 1'b1;
+      if (key_allows && (s3_mark || !ms_join_ok[m])) ms_key_wait = 1'b1;
       if (!ms_valid_q[m]) begin
         ms_free_any = 1'b1;
         ms_free_idx = m[MS_W-1:0];
@@ -357,6 +391,7 @@ module pst_l2_mshr (
       wrsp_rec[RREC_EPOCH_LSB+:EPOCH_W], slice_epoch, batch_single, rsp_covered
   );
   wire rsp_whole = (wrsp_rec[RREC_GSIZE_LSB+:SIZE_W] == wrsp_rec[RREC_SIZE_LSB+:SIZE_W]);
+  wire rsp_ao = wrsp_rec[RREC_AO_LSB];
 
   // Pick the next array write round robin and check it again at the write
   reg fl_valid_q;
@@ -453,6 +488,7 @@ module pst_l2_mshr (
       ms_fill_q   <= {NUM_MSHRS{1'b0}};
       ms_open_q   <= {NUM_MSHRS{1'b0}};
       ms_nofill_q <= {NUM_MSHRS{1'b0}};
+      ms_mark_q   <= {NUM_MSHRS{1'b0}};
       for (m = 0; m < NUM_MSHRS; m = m + 1) begin
         ms_state_q[m]  <= MST_REQ;
         ms_settle_q[m] <= 2'd0;
@@ -477,8 +513,9 @@ module pst_l2_mshr (
           ms_valid_q[m]  <= 1'b1;
           ms_state_q[m]  <= MST_REQ;
           ms_fill_q[m]   <= 1'b0;
-          ms_open_q[m]   <= 1'b1;
+          ms_open_q[m]   <= !s3_mark;
           ms_nofill_q[m] <= ms_tag_any_writer;
+          ms_mark_q[m]   <= s3_mark;
         end else if (ms_valid_q[m]) begin
           case (ms_state_q[m])
             MST_REQ: begin
@@ -494,7 +531,8 @@ module pst_l2_mshr (
                   ms_state_q[m] <= MST_RESP;
                   ms_open_q[m]  <= 1'b0;
                 end
-                ms_fill_q[m] <= rsp_ok && rsp_accept && rsp_whole && !ms_nofill_q[m];
+                ms_fill_q[m] <= rsp_ok && rsp_accept && rsp_whole && !ms_nofill_q[m] && !rsp_ao &&
+                    !ms_mark_q[m];
               end
             end
             default: begin
@@ -508,6 +546,13 @@ module pst_l2_mshr (
               end
             end
           endcase
+
+          // Mark the entry and close it to merges and to its array write
+          if (ms_mark_hit[m] || (rsp_take && wrsp_mshr[MS_W-1:0] == m[MS_W-1:0] && rsp_ao)) begin
+            ms_mark_q[m] <= 1'b1;
+            ms_open_q[m] <= 1'b0;
+            ms_fill_q[m] <= 1'b0;
+          end
         end
       end
     end
@@ -572,7 +617,10 @@ module pst_l2_mshr (
       rp_tail_q  <= {RP_W{1'b0}};
       rp_count_q <= {RP_CNT_W{1'b0}};
       rp_busy_q  <= 1'b0;
+      rp_mark_q  <= {NUM_REPLAYS{1'b0}};
     end else begin
+      rp_mark_q <= rp_mark_q | rp_mark_hit;
+      if (rp_push) rp_mark_q[rp_tail_q] <= s3_mark;
       if (replay_grant) rp_busy_q <= 1'b1;
       if (s3_valid && s3_replay) rp_busy_q <= 1'b0;
       if (rp_pop) begin
@@ -600,6 +648,7 @@ module pst_l2_mshr (
   wire [PN_W-1:0] rp_head_vpn = rp_head_req[SREQ_MREQ_LSB+MREQ_VPN_LSB+:PN_W];
   wire [ACC_W-1:0] rp_head_acc = rp_head_req[SREQ_MREQ_LSB+MREQ_ACC_LSB+:ACC_W];
   wire rp_head_user = rp_head_req[SREQ_MREQ_LSB+MREQ_USER_LSB];
+  wire rp_head_mark = rp_mark_q[rp_head_q];
   reg rp_head_match;
   reg rp_head_match_q;
 
@@ -608,7 +657,8 @@ module pst_l2_mshr (
 
     rp_head_match = 1'b0;
     for (m = 0; m < NUM_MSHRS; m = m + 1) begin
-      if (ms_valid_q[m] && ms_ctx_q[m] == rp_head_ctx && ms_vpn_q[m] == rp_head_vpn &&
+      if (!rp_head_mark && ms_valid_q[m] && ms_ctx_q[m] == rp_head_ctx &&
+          ms_vpn_q[m] == rp_head_vpn &&
           (ms_open_q[m] ||
            (ms_join_ok[m] && rec_allows(
               ms_rec_q[m], rp_head_acc, rp_head_user
@@ -642,6 +692,7 @@ module pst_l2_mshr (
   // Outputs
   assign wreq_valid = wq_busy_q;
   assign wreq = {
+    ms_mark_q[wq_idx_q] || ms_mark_hit[wq_idx_q],
     ms_ctx_q[wq_idx_q],
     ms_core_q[wq_idx_q],
     ms_user_q[wq_idx_q],
@@ -657,9 +708,11 @@ module pst_l2_mshr (
   assign fwd_valid = fwd_valid_q;
   assign fwd_dest = fwd_dest_q;
   assign fwd_mqid = fwd_mqid_q;
-  assign fwd_rec = ms_rec_q[wt_mshr_q[fwd_idx_q]];
+  assign fwd_rec = ms_rec_q[wt_mshr_q[fwd_idx_q]] |
+      ({{(RREC_W - 1) {1'b0}}, ms_mark_q[wt_mshr_q[fwd_idx_q]]} << RREC_AO_LSB);
   assign replay_valid = rp_any && !rp_busy_q && (ms_free_any || rp_head_match_q);
-  assign replay_req = rp_head_req;
+  assign replay_req = rp_head_req |
+      ({{(SREQ_W - 1) {1'b0}}, rp_head_mark} << (SREQ_MREQ_LSB + MREQ_MARK_LSB));
   assign free_waiters = wt_free_cnt_q;
   assign free_replays = NUM_REPLAYS[RP_CNT_W-1:0] - rp_count_q;
   assign park_wait = rp_any;

@@ -150,6 +150,7 @@ module pst_l2slice (
   reg [INQ_W-1:0] l2_inq_head_q;
   reg [INQ_W-1:0] l2_inq_tail_q;
   reg [INQ_CNT_W-1:0] l2_inq_count_q;
+  reg [SLICE_INQ_DEPTH-1:0] l2_inq_mark_q;
   reg l2_sreq_credit_q;
 
   // Pipeline registers
@@ -271,7 +272,15 @@ module pst_l2slice (
   wire l2_lookup_s0 = l2_replay_s0 || l2_new_s0;
   wire l2_read_s0 = l2_lookup_s0 || l2_probe_s0 || l2_sweep_s0;
 
-  wire [SREQ_W-1:0] l2_req_s0 = l2_replay_s0 ? ms_replay_req : l2_inq_q[l2_inq_head_q];
+  // Carry the mark and the crossed bits in the request's mark field. Every
+  // stage ORs in the broadcast of the cycle in which it holds the request,
+  // because the next holder takes it at the end of that cycle.
+  localparam MARK_BIT = SREQ_MREQ_LSB + MREQ_MARK_LSB;
+  localparam [SREQ_W-1:0] MARK_ONE = {{(SREQ_W - 1) {1'b0}}, 1'b1} << MARK_BIT;
+  wire [SREQ_W-1:0] l2_bc_mark = sdn_bc_valid ? MARK_ONE : {SREQ_W{1'b0}};
+  wire [SREQ_W-1:0] l2_inq_head_req = l2_inq_q[l2_inq_head_q] |
+      (l2_inq_mark_q[l2_inq_head_q] ? MARK_ONE : {SREQ_W{1'b0}});
+  wire [SREQ_W-1:0] l2_req_s0 = l2_replay_s0 ? ms_replay_req : l2_inq_head_req;
   wire [PN_W-1:0] l2_req_vpn_s0 = l2_req_s0[SREQ_MREQ_LSB+MREQ_VPN_LSB+:PN_W];
   wire [PN_W-1:0] l2_vpn_s0 = l2_probe_s0 ? inv_probe_desc[INVD_PAGE_LSB+:PN_W] : l2_req_vpn_s0;
 
@@ -385,8 +394,12 @@ module pst_l2slice (
       l2_inq_head_q <= {INQ_W{1'b0}};
       l2_inq_tail_q <= {INQ_W{1'b0}};
       l2_inq_count_q <= {INQ_CNT_W{1'b0}};
+      l2_inq_mark_q <= {SLICE_INQ_DEPTH{1'b0}};
       l2_sreq_credit_q <= 1'b0;
     end else begin
+      // Set the crossed bit of every slot, then load the arriving request's
+      if (sdn_bc_valid) l2_inq_mark_q <= {SLICE_INQ_DEPTH{1'b1}};
+      if (sreq_valid) l2_inq_mark_q[l2_inq_tail_q] <= sreq[MARK_BIT] || sdn_bc_valid;
       if (sreq_valid) l2_inq_tail_q <= l2_inq_tail_q + 1'b1;
       if (l2_new_s0) l2_inq_head_q <= l2_inq_head_q + 1'b1;
       l2_inq_count_q <= l2_inq_count_q + {{(INQ_CNT_W - 1) {1'b0}}, sreq_valid}
@@ -416,7 +429,7 @@ module pst_l2slice (
     if (l2_read_s0) begin
       l2_kind_s1 <= l2_lookup_s0 ? KIND_LOOKUP : l2_probe_s0 ? KIND_PROBE : KIND_SWEEP;
       l2_replay_s1 <= l2_replay_s0;
-      l2_req_s1 <= l2_req_s0;
+      l2_req_s1 <= l2_req_s0 | l2_bc_mark;
       l2_vpn_s1 <= l2_vpn_s0;
       l2_desc_s1 <= inv_probe_desc;
       l2_epoch_s1 <= inv_eff_epoch;
@@ -426,7 +439,7 @@ module pst_l2slice (
     if (l2_read_s1) begin
       l2_kind_s2 <= l2_kind_s1;
       l2_replay_s2 <= l2_replay_s1;
-      l2_req_s2 <= l2_req_s1;
+      l2_req_s2 <= l2_req_s1 | l2_bc_mark;
       l2_epoch_s2 <= l2_epoch_s1;
       l2_mask_s2 <= l2_mask_s1;
       for (w = 0; w < NUM_WAYS; w = w + 1) begin
@@ -668,7 +681,7 @@ module pst_l2slice (
   always @(posedge clk) begin : b_s3_payload
     l2_hit_s3 <= l2_hit_s2;
     l2_replay_s3 <= l2_replay_s2;
-    l2_req_s3 <= l2_req_s2;
+    l2_req_s3 <= l2_req_s2 | l2_bc_mark;
     if (l2_ret_pre) begin
       l2_ret_dest_s3 <= l2_hit_s2 ? l2_req_s2[SREQ_SRC_LSB+:TLB_ID_W] : ms_fwd_dest;
       l2_ret_mqid_s3 <= l2_hit_s2 ? l2_mreq_s2[MREQ_MQID_LSB+:MQ_ID_W] : ms_fwd_mqid;
@@ -804,7 +817,7 @@ module pst_l2slice (
       .s3_valid(l2_lk_s3),
       .s3_miss(!l2_hit_s3),
       .s3_replay(l2_replay_s3),
-      .s3_req(l2_req_s3),
+      .s3_req(l2_req_s3 | l2_bc_mark),
       .wreq_valid(wreq_valid),
       .wreq_ready(wreq_ready),
       .wreq(wreq),
@@ -820,6 +833,7 @@ module pst_l2slice (
       .fill_rec(ms_fill_rec),
       .fill_grant(l2_fill_s0),
       .bc_valid(sdn_bc_valid),
+      .bc_desc(sdn_bc_desc),
       .fwd_valid(ms_fwd_valid),
       .fwd_dest(ms_fwd_dest),
       .fwd_mqid(ms_fwd_mqid),

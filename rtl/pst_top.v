@@ -500,6 +500,7 @@ module pst_top (
       .fill_mqid(xbar_fill_mqid),
       .fill_rec(xbar_fill_rec),
       .sdn_epoch(sdn_epoch),
+      .sdn_bc_valid(sdn_bc_valid),
       .old_fill(xbar_old_fill)
   );
 

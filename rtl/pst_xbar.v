@@ -23,6 +23,7 @@ module pst_xbar (
     fill_mqid,
     fill_rec,
     sdn_epoch,
+    sdn_bc_valid,
     old_fill
 );
 
@@ -70,6 +71,7 @@ module pst_xbar (
   output [NUM_TLBS*RREC_W-1:0] fill_rec;
 
   input [EPOCH_W-1:0] sdn_epoch;
+  input sdn_bc_valid;
   output old_fill;
 
   localparam [TLB_W-1:0] LAST_TLB = NUM_TLBS[TLB_W-1:0] - 1'b1;
@@ -420,6 +422,11 @@ module pst_xbar (
   wire [  NUM_SLICES*TLB_ID_W-1:0] xbar_cand_dest_flat;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A request stays in the register for exactly the cycle in which the
+  // slice takes it, so its crossed bit is that cycle's broadcast
+  localparam [SREQ_W-1:0] SREQ_MARK = {{(SREQ_W - 1) {1'b0}}, 1'b1} << (SREQ_MREQ_LSB + MREQ_MARK_LSB);
+  wire [SREQ_W-1:0] xbar_cross = sdn_bc_valid ? SREQ_MARK : {SREQ_W{1'b0}};
+
   // Outputs
   genvar g;
   generate
@@ -429,7 +436,7 @@ module pst_xbar (
       assign xbar_cand_dest_flat[g*TLB_ID_W+:TLB_ID_W]      = xbar_cand_dest[g];
     end
     for (g = 0; g < NUM_SLICES; g = g + 1) begin : g_slice_out
-      assign sreq[g*SREQ_W+:SREQ_W] = xbar_sreq_q[g];
+      assign sreq[g*SREQ_W+:SREQ_W] = xbar_sreq_q[g] | xbar_cross;
     end
     for (g = 0; g < NUM_TLBS; g = g + 1) begin : g_tlb_out
       assign notice_mqid[g*MQ_ID_W+:MQ_ID_W] = xbar_notice_mqid_q[g];

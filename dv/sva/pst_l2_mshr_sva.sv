@@ -211,10 +211,29 @@ module pst_l2_mshr_sva (
   a_held_once :
   assert property (@(posedge clk) disable iff (!rst_n) !held_twice);
 
-  // Answer only with the result of a walk of the request's own page
+  // Answer only with the result of a walk of the request's own page, with
+  // the answer-only flag of the result or of the MSHR
+  localparam [RREC_W-1:0] AO_MASK = {{(RREC_W - 1) {1'b0}}, 1'b1} << RREC_AO_LSB;
+
   a_fwd_own_page :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fwd_grant |-> walk_key_q[fwd_mshr] == key_q[fwd_id] && fwd_rec == walk_rec_q[fwd_mshr]);
+      fwd_grant |-> walk_key_q[fwd_mshr] == key_q[fwd_id] &&
+      (fwd_rec & ~AO_MASK) == (walk_rec_q[fwd_mshr] & ~AO_MASK));
+  a_fwd_ao :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fwd_grant |-> fwd_rec[RREC_AO_LSB] ==
+      (walk_rec_q[fwd_mshr][RREC_AO_LSB] || pst_l2_mshr.ms_mark_q[fwd_mshr]));
+
+  // A marked MSHR is closed to merges and holds no array write, and a
+  // marked miss merges into nothing
+  a_marked_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pst_l2_mshr.ms_valid_q & pst_l2_mshr.ms_mark_q &
+       (pst_l2_mshr.ms_open_q | pst_l2_mshr.ms_fill_q)) == '0);
+  a_no_marked_merge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pst_l2_mshr.s3_merge |-> !pst_l2_mshr.s3_mark &&
+      !pst_l2_mshr.ms_mark_q[pst_l2_mshr.ms_match_idx]);
 
   // Hold a result for at most one forward to every waiter and a fill, and
   // walk at most once for each access type and privilege of the waiters

@@ -144,12 +144,17 @@ module pst_l2slice_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       wrsp_valid |-> mshr_valid[wrsp_mshr] && mshr_waiting[wrsp_mshr]);
 
-  // Walk request held until taken
+  // Walk request held until taken. Only its mark can change, from clear to
+  // set, when a descriptor retires its context while it waits.
+  localparam [WREQ_W-1:0] WREQ_MARK = {{(WREQ_W - 1) {1'b0}}, 1'b1} << MREQ_MARK_LSB;
+
   a_wreq_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       wreq_valid && !wreq_ready |=> wreq_valid && $stable(
-      wreq
-  ));
+      wreq & ~WREQ_MARK
+  ) && (wreq[MREQ_MARK_LSB] || !$past(
+      wreq[MREQ_MARK_LSB]
+  )));
 
   // Notice and return pairing
   a_ret_after_notice :

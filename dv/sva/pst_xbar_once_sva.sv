@@ -8,6 +8,7 @@ module pst_xbar_once_sva (
     l1_mreq,
     sreq_valid,
     sreq,
+    sdn_bc_valid,
     ret_pre_valid,
     ret_pre_dest,
     ret_pre_mqid,
@@ -29,6 +30,7 @@ module pst_xbar_once_sva (
   localparam HASH_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
   localparam SLOTS = XBAR_RET_CREDITS;
   localparam RET_BOUND = XBAR_RET_CREDITS * NUM_SLICES;
+  localparam [SREQ_W-1:0] SREQ_MARK = {{(SREQ_W - 1) {1'b0}}, 1'b1} << (SREQ_MREQ_LSB + MREQ_MARK_LSB);
 
   input clk;
   input rst_n;
@@ -37,6 +39,7 @@ module pst_xbar_once_sva (
   input [NUM_TLBS*MREQ_W-1:0] l1_mreq;
   input [NUM_SLICES-1:0] sreq_valid;
   input [NUM_SLICES*SREQ_W-1:0] sreq;
+  input sdn_bc_valid;
   input [NUM_SLICES-1:0] ret_pre_valid;
   input [NUM_SLICES*TLB_ID_W-1:0] ret_pre_dest;
   input [NUM_SLICES*MQ_ID_W-1:0] ret_pre_mqid;
@@ -206,7 +209,13 @@ module pst_xbar_once_sva (
       assert property (@(posedge clk) disable iff (!rst_n) sreq_valid[g] == taken_q[g]);
       a_payload :
       assert property (@(posedge clk) disable iff (!rst_n)
-          sreq_valid[g] |-> sreq[g*SREQ_W+:SREQ_W] == taken_req_q[g]);
+          sreq_valid[g] |-> (sreq[g*SREQ_W+:SREQ_W] & ~SREQ_MARK) == (taken_req_q[g] & ~SREQ_MARK));
+
+      // The mark leaves as taken, or set by a broadcast in the register's cycle
+      a_sreq_crossed :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sreq_valid[g] |-> sreq[g*SREQ_W+SREQ_MREQ_LSB+MREQ_MARK_LSB] ==
+          (taken_req_q[g][SREQ_MREQ_LSB+MREQ_MARK_LSB] || sdn_bc_valid));
 
       // Returns of a slice leave in order, each within its bound
       a_ret_bound :
@@ -241,6 +250,7 @@ bind pst_xbar pst_xbar_once_sva #(
     .l1_mreq(l1_mreq),
     .sreq_valid(sreq_valid),
     .sreq(sreq),
+    .sdn_bc_valid(sdn_bc_valid),
     .ret_pre_valid(ret_pre_valid),
     .ret_pre_dest(ret_pre_dest),
     .ret_pre_mqid(ret_pre_mqid),

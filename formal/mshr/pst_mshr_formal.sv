@@ -11,6 +11,7 @@ module pst_mshr_formal (
     new_core,
     new_ctx,
     new_vpn,
+    new_mark,
     s3_hit,
     replay_grant,
     wreq_ready,
@@ -56,6 +57,7 @@ module pst_mshr_formal (
   input [CORE_W-1:0] new_core;
   input new_ctx;
   input new_vpn;
+  input new_mark;
   input s3_hit;
   input replay_grant;
   input wreq_ready;
@@ -79,6 +81,7 @@ module pst_mshr_formal (
   // Build a request from its free fields and take it apart again
   function automatic [SREQ_W-1:0] make_req;
     input [P_W-1:0] fields;
+    input mark;
     reg [CTX_W-1:0] ctx;
     reg [ PN_W-1:0] vpn;
     begin
@@ -87,6 +90,7 @@ module pst_mshr_formal (
       vpn = {{(PN_W - 1) {1'b0}}, fields[0]};
       make_req = {
         fields[P_W-1-:TLB_ID_W],
+        mark,
         ctx,
         fields[2+:CORE_W],
         fields[2+CORE_W],
@@ -152,11 +156,12 @@ module pst_mshr_formal (
   reg [3:1] pipe_valid_q;
   reg [3:1] pipe_replay_q;
   reg [P_W-1:0] pipe_fields_q[1:3];
+  reg [3:1] pipe_mark_q;
 
   wire s3_valid = pipe_valid_q[3];
   wire s3_replay = pipe_replay_q[3];
   wire s3_miss = !s3_hit;
-  wire [SREQ_W-1:0] s3_req = make_req(pipe_fields_q[3]);
+  wire [SREQ_W-1:0] s3_req = make_req(pipe_fields_q[3], pipe_mark_q[3]);
 
   wire wreq_valid;
   wire [WREQ_W-1:0] wreq;
@@ -202,6 +207,7 @@ module pst_mshr_formal (
       .fill_rec(fill_rec),
       .fill_grant(fill_grant),
       .bc_valid(bc_valid),
+      .bc_desc(batch_desc),
       .fwd_valid(fwd_valid),
       .fwd_dest(fwd_dest),
       .fwd_mqid(fwd_mqid),
@@ -281,6 +287,10 @@ module pst_mshr_formal (
 
   always @(posedge clk) begin
     pipe_fields_q[1] <= replay_grant ? replay_fields : new_fields;
+    pipe_mark_q <= {
+      pipe_mark_q[2:1],
+      replay_grant ? replay_req[SREQ_MREQ_LSB+MREQ_MARK_LSB] : new_mark && VARY
+    };
     pipe_fields_q[2] <= pipe_fields_q[1];
     pipe_fields_q[3] <= pipe_fields_q[2];
   end
@@ -456,7 +466,8 @@ module pst_mshr_formal (
           ))
         trk_copies = trk_copies + 1'b1;
       if (r < u_dut.rp_count_q && u_dut.rp_req_q[(u_dut.rp_head_q+r)%NUM_REPLAYS] != make_req(
-              req_fields(u_dut.rp_req_q[(u_dut.rp_head_q+r)%NUM_REPLAYS])
+              req_fields(u_dut.rp_req_q[(u_dut.rp_head_q+r)%NUM_REPLAYS]),
+              u_dut.rp_req_q[(u_dut.rp_head_q+r)%NUM_REPLAYS][SREQ_MREQ_LSB+MREQ_MARK_LSB]
           ))
         parked_whole = 1'b0;
     end

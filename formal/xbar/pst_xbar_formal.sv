@@ -14,6 +14,7 @@ module pst_xbar_formal (
     ret_mqid,
     ret_rec_in,
     sdn_epoch,
+    sdn_bc_valid,
     pick_a
 );
 
@@ -48,6 +49,7 @@ module pst_xbar_formal (
   input [NUM_SLICES*MQ_ID_W-1:0] ret_mqid;
   input [NUM_SLICES*RREC_W-1:0] ret_rec_in;
   input [EPOCH_W-1:0] sdn_epoch;
+  input sdn_bc_valid;
   input pick_a;
 
   wire [NUM_TLBS-1:0] l1_mreq_ready;
@@ -89,6 +91,7 @@ module pst_xbar_formal (
       .fill_mqid(fill_mqid),
       .fill_rec(fill_rec),
       .sdn_epoch(sdn_epoch),
+      .sdn_bc_valid(sdn_bc_valid),
       .old_fill(old_fill)
   );
 
@@ -262,7 +265,10 @@ module pst_xbar_formal (
       for (s = 0; s < NUM_SLICES; s = s + 1) begin
         assert (!twice_now[s]);
         assert (sreq_valid[s] == exp_valid_q[s]);
-        assert (!sreq_valid[s] || sreq[s*SREQ_W+:SREQ_W] == exp_req_q[s]);
+        // A broadcast in the register's cycle sets the mark, nothing else
+        assert (!sreq_valid[s] || sreq[s*SREQ_W+:SREQ_W] ==
+                (exp_req_q[s] | ({{(SREQ_W - 1) {1'b0}}, sdn_bc_valid} <<
+                                 (SREQ_MREQ_LSB + MREQ_MARK_LSB))));
       end
       for (t = 0; t < NUM_TLBS; t = t + 1) assert (!l1_mreq_ready[t] || l1_mreq_valid[t]);
     end

@@ -251,6 +251,8 @@ module tb_l2slice;
     bit [1:0] acc;
     bit user;
     int due;
+    bit mark;
+    bit [CTX_W-1:0] ctx_word;
   } walk_t;
   walk_t walk_q[$];
 
@@ -360,6 +362,27 @@ module tb_l2slice;
   bit [35:0] cf_victim;
   int cf_read;
   bit cf_found;
+
+  // Answer-only marks: a request is marked by a descriptor that retires its
+  // context while it is open, and may be marked by any descriptor that
+  // crosses it in the slice
+  bit req_mmark[NUM_TLBS][NUM_MQ];
+  bit req_anybc[NUM_TLBS][NUM_MQ];
+  bit req_answering[NUM_TLBS][NUM_MQ];
+  bit walk_ao[int];
+  bit written_serial[int];
+  int n_ao = 0;
+  int n_reloads = 0;
+  int n_marked = 0;
+  bit dir_ao[NUM_TLBS][NUM_MQ];
+  bit dir_mmark[NUM_TLBS][NUM_MQ];
+
+  // Place of a tracked request in each broadcast cycle
+  bit mk_on = 0;
+  int mk_tlb;
+  int mk_mq;
+  int mk_seen[string];
+  string mk_last;
 
   // Directed-test probes
   int dir_serial[NUM_TLBS][NUM_MQ];
@@ -500,6 +523,7 @@ module tb_l2slice;
         pre_seen = 1;
         pre_dest = ret_pre_dest;
         pre_mqid = ret_pre_mqid;
+        req_answering[ret_pre_dest][ret_pre_mqid] = 1;
         ret_owed++;
       end
 
@@ -511,6 +535,27 @@ module tb_l2slice;
 
       // Walker: accept requests
       if (wreq_valid && wreq_ready) accept_walk();
+
+      // Mark pending walks and open requests by this cycle's descriptor
+      if (sdn_bc_valid) begin
+        if (mk_on) locate_marked();
+        for (int i = 0; i < walk_q.size(); i++) begin
+          if (desc_marks(sdn_bc_desc, walk_q[i].ctx_word)) walk_q[i].mark = 1;
+        end
+        for (int tt = 0; tt < NUM_TLBS; tt++)
+        for (int qq = 0; qq < NUM_MQ; qq++)
+        if (req_open[tt][qq] && !req_answering[tt][qq]) begin
+          if (!req_resend[tt][qq]) req_anybc[tt][qq] = 1;
+          if (desc_marks(sdn_bc_desc, ctx_word(req_ctx[tt][qq]))) req_mmark[tt][qq] = 1;
+        end
+      end
+
+      // No array write of an answer-only walk result
+      if (dut.l2_fill_s0) begin
+        int fs = int'(dut.ms_fill_rec[RREC_FIPA_LSB+:32]);
+        if (walk_ao.exists(fs) && walk_ao[fs]) fail($sformatf("answer-only walk %0d written", fs));
+        written_serial[fs] = 1;
+      end
 
       // Walker: answer one walk whose time has come
       for (int i = 0; i < walk_q.size(); i++) begin
@@ -640,6 +685,8 @@ module tb_l2slice;
           req_start[t][q] = cycle;
           dir_done[t][q] = 0;
           dir_drops[t][q] = 0;
+          req_mmark[t][q] = 0;
+          req_anybc[t][q] = 0;
           sent = 1;
         end else if (traffic_on && ($urandom % 100) < p_req) begin
           t = $urandom % NUM_TLBS;
@@ -669,13 +716,18 @@ module tb_l2slice;
             req_acc[t][q] = acc;
             req_user[t][q] = user;
             req_start[t][q] = cycle;
+            req_mmark[t][q] = 0;
+            req_anybc[t][q] = 0;
             sent = 1;
           end
         end
       end
       if (sent) begin
         sreq_valid <= 1'b1;
-        sreq <= make_req(t, q, req_ctx[t][q], req_vpn[t][q], req_acc[t][q], req_user[t][q]);
+        // A resent miss keeps its mark, as the miss queue does
+        sreq <= make_req(t, q, req_ctx[t][q], req_vpn[t][q], req_acc[t][q], req_user[t][q]) |
+            (SREQ_W'(req_mmark[t][q]) << (SREQ_MREQ_LSB + MREQ_MARK_LSB));
+        if (req_mmark[t][q]) req_anybc[t][q] = 1;
         req_sent_at[t][q] = cycle;
         inq_credit--;
         n_sent++;
@@ -722,6 +774,20 @@ module tb_l2slice;
     dir_status[t][q] = status;
     dir_serial[t][q] = serial;
     dir_done[t][q] = 1;
+
+    // Answer-only flag: set on every walk answer to a marked request, never
+    // on a hit, and only for a request that a descriptor crossed
+    req_answering[t][q] = 0;
+    dir_ao[t][q] = ret_rec[RREC_AO_LSB];
+    dir_mmark[t][q] = req_mmark[t][q];
+    if (ret_rec[RREC_AO_LSB]) n_ao++;
+    if (req_mmark[t][q]) n_marked++;
+    if (serial == 0 && ret_rec[RREC_AO_LSB]) fail("hit returned with the answer-only flag");
+    if (serial != 0 && req_mmark[t][q] && !ret_rec[RREC_AO_LSB])
+      fail($sformatf("walk %0d answered marked request %0d/%0d without the answer-only flag",
+                     serial, t, q));
+    if (ret_rec[RREC_AO_LSB] && !req_anybc[t][q])
+      fail($sformatf("answer-only flag on request %0d/%0d that no descriptor crossed", t, q));
 
     // Walk results must come from a walk of this request's key
     if (serial != 0) begin
@@ -806,6 +872,8 @@ module tb_l2slice;
     w.user = wreq[MREQ_USER_LSB];
     w.serial = walk_serial++;
     w.due = cycle + walk_lat_min + ($urandom % (walk_lat_max - walk_lat_min + 1));
+    w.mark = wreq[MREQ_MARK_LSB];
+    w.ctx_word = wreq[MREQ_CTX_LSB+:CTX_W];
     if (w.ctx < 0) fail("walk request with an unknown context");
     // Allow the root of a miss taken before the hypervisor moved the root
     if (wreq[MREQ_CTX_LSB+CTX_S2ROOT_LSB+:PN_W] != ctx_s2root[w.ctx] &&
@@ -826,6 +894,8 @@ module tb_l2slice;
     bit [RREC_W-1:0] r = '0;
     r[RREC_FIPA_LSB+:32] = 32'(w.serial);
     r[RREC_EPOCH_LSB+:EPOCH_W] = walk_epoch;
+    r[RREC_AO_LSB] = w.mark;
+    walk_ao[w.serial] = w.mark;
     if (($urandom % 100) < p_error) begin
       r[RREC_STATUS_LSB+:STATUS_W] = STATUS_ERROR;
       r[RREC_FCAUSE_LSB+:CAUSE_W]  = CAUSE_BUS_ERROR;
@@ -944,6 +1014,7 @@ module tb_l2slice;
       for (int q = 0; q < NUM_MQ; q++) begin
         req_open[t][q]   = 0;
         req_resend[t][q] = 0;
+        req_answering[t][q] = 0;
       end
     walk_q.delete();
     if (inv_state == 1 || inv_state == 2 || inv_state == 3) inv_batches--;
@@ -1008,6 +1079,58 @@ module tb_l2slice;
     d.acc = acc;
     d.user = user;
     dreq_q.push_back(d);
+  endtask
+
+  function automatic bit desc_marks(bit [INVD_W-1:0] d, bit [CTX_W-1:0] x);
+    return pst_inv_marks(d, x[CTX_MODE_LSB+:MODE_W], x[CTX_VMID_LSB+:VMID_W],
+                         x[CTX_TAGID_LSB+:TAGID_W]);
+  endfunction
+
+  function automatic bit is_tracked(bit [SREQ_W-1:0] r);
+    return r[SREQ_SRC_LSB+:TLB_ID_W] == TLB_ID_W'(mk_tlb) &&
+        r[SREQ_MREQ_LSB+MREQ_MQID_LSB+:MQ_ID_W] == MQ_ID_W'(mk_mq);
+  endfunction
+
+  // Record where the tracked request is in a broadcast cycle
+  task automatic locate_marked();
+    string where = "";
+    if (!req_open[mk_tlb][mk_mq]) where = "answered";
+    else if (sreq_valid && is_tracked(sreq)) where = "arriving";
+    else if (dut.l2_replay_s0 && is_tracked(dut.ms_replay_req)) where = "replay S0";
+    else if (dut.l2_new_s0 && is_tracked(dut.l2_inq_q[dut.l2_inq_head_q])) where = "S0";
+    else if (dut.l2_lk_s1 && is_tracked(dut.l2_req_s1))
+      where = dut.l2_replay_s1 ? "replay S1" : "S1";
+    else if (dut.l2_lk_s2 && is_tracked(dut.l2_req_s2))
+      where = dut.l2_replay_s2 ? "replay S2" : "S2";
+    else if (dut.l2_lk_s3 && is_tracked(dut.l2_req_s3))
+      where = dut.l2_replay_s3 ? "replay S3" : "S3";
+    if (where == "") begin
+      for (int i = 0; i < int'(dut.l2_inq_count_q); i++)
+        if (is_tracked(dut.l2_inq_q[(int'(dut.l2_inq_head_q) + i) % SLICE_INQ_DEPTH]))
+          where = "input queue";
+    end
+    if (where == "") begin
+      for (int i = 0; i < int'(dut.u_mshr.rp_count_q); i++)
+        if (is_tracked(dut.u_mshr.rp_req_q[(int'(dut.u_mshr.rp_head_q) + i) % NUM_REPLAYS]))
+          where = "parked";
+    end
+    if (where == "") begin
+      for (int w = 0; w < NUM_WAITERS; w++) begin
+        if (dut.u_mshr.wt_valid_q[w] && dut.u_mshr.wt_dest_q[w] == TLB_ID_W'(mk_tlb) &&
+            dut.u_mshr.wt_mqid_q[w] == MQ_ID_W'(mk_mq)) begin
+          int m = dut.u_mshr.wt_mshr_q[w];
+          if (dut.u_mshr.ms_state_q[m] == 2'd0)
+            where = (wreq_valid && wreq_ready && dut.u_mshr.wq_idx_q == 3'(m)) ?
+                "walk request taken" : "MSHR before its walk";
+          else if (dut.u_mshr.ms_state_q[m] == 2'd1) where = "MSHR walking";
+          else where = "MSHR holding its result";
+        end
+      end
+    end
+    if (where == "") where = "unknown";
+    mk_last = where;
+    if (mk_seen.exists(where)) mk_seen[where]++;
+    else mk_seen[where] = 1;
   endtask
 
   // Directed tests
@@ -2558,6 +2681,232 @@ module tb_l2slice;
     p_ready = 70;
   endtask
 
+
+  // Answer-only marks
+
+  // A fresh 4 KiB page of a context that no request has used
+  function automatic bit [35:0] fresh_page(int c);
+    for (int i = 0; i < 1000; i++) begin
+      bit [35:0] v = {4'h7, 32'($urandom)};
+      map_t m = map_of(c, v);
+      if (m.present && m.size == SIZE_4K && m.gsize == SIZE_4K && m.perm[PERM_R] && m.perm[PERM_U])
+        return v;
+    end
+    return '0;
+  endfunction
+
+  function automatic bit [INVD_W-1:0] vmid_desc(int c);
+    bit [INVD_W-1:0] d = '0;
+    d[INVD_TYPE_LSB+:INV_TYPE_W] = INV_S2_VMID;
+    d[INVD_VMID_LSB+:VMID_W] = ctx_vmid[c];
+    return d;
+  endfunction
+
+  function automatic bit [INVD_W-1:0] asid_desc(int c);
+    bit [INVD_W-1:0] d = '0;
+    d[INVD_TYPE_LSB+:INV_TYPE_W] = INV_HOST_ASID;
+    d[INVD_TAGID_LSB+:TAGID_W] = ctx_tagid[c];
+    return d;
+  endfunction
+
+  // Broadcast one descriptor, seen by the slice two cycles later
+  task automatic send_desc(bit [INVD_W-1:0] d);
+    while (inv_state != 0) @(posedge clk);
+    bc_list.delete();
+    bc_list.push_back(d);
+    start_batch();
+  endtask
+
+  task automatic wait_idle();
+    while (inv_state != 0) @(posedge clk);
+    drain(5000);
+  endtask
+
+  // Check a marked request's answer, then that the page is walked again by
+  // an unmarked miss, written, and hit
+  task automatic check_marked_round(int c, bit [35:0] v, string what);
+    int serial = dir_serial[1][2];
+    if (!dir_done[1][2]) fail($sformatf("%s: request not answered", what));
+    if (!dir_mmark[1][2]) return;
+    if (serial != 0 && !dir_ao[1][2]) fail($sformatf("%s: answer without the flag", what));
+    if (serial != 0 && written_serial.exists(serial))
+      fail($sformatf("%s: marked walk %0d written into the array", what, serial));
+
+    // Load the page again once the descriptor's filter has retired, if the
+    // edited tables still map it
+    wait_filters_idle();
+    begin
+      map_t m = map_of(c, v);
+      if (!m.present || m.size != SIZE_4K || m.gsize != SIZE_4K || !m.perm[PERM_R] ||
+          !m.perm[PERM_U])
+        return;
+    end
+    n_reloads++;
+    push_req(3, 3, c, v, ACC_LOAD, 0);
+    wait_idle();
+    if (dir_status[3][3] != STATUS_OK) fail($sformatf("%s: later load not answered", what));
+    else if (serial != 0 && dir_serial[3][3] == 0 && !written_serial.exists(serial))
+      fail($sformatf("%s: later load hit a page that no unmarked walk wrote", what));
+    else if (dir_serial[3][3] != 0) begin
+      if (dir_ao[3][3]) fail($sformatf("%s: unmarked load answered answer-only", what));
+      if (!written_serial.exists(dir_serial[3][3]))
+        fail($sformatf("%s: unmarked walk %0d not written", what, dir_serial[3][3]));
+      push_req(3, 4, c, v, ACC_LOAD, 0);
+      wait_idle();
+      if (dir_serial[3][4] != 0) fail($sformatf("%s: third load missed", what));
+    end
+  endtask
+
+  task automatic test_mark();
+    int c = 2;
+    int host = 0;
+    int rounds = 0;
+    int marked_rounds = 0;
+    int n_crossed_merge = 0;
+    string need[$] = '{"arriving", "input queue", "S0", "S1", "S2", "S3",
+                       "MSHR before its walk", "walk request taken", "MSHR walking",
+                       "parked", "replay S0", "replay S1", "replay S2", "replay S3"};
+    p_error = 0;
+    p_ready = 100;
+    walk_lat_min = 12;
+    walk_lat_max = 12;
+    mk_on = 1;
+    mk_tlb = 1;
+    mk_mq = 2;
+
+    // A descriptor at every offset from the request's send to its answer
+    for (int k = -2; k < 32; k++) begin
+      bit [35:0] v = fresh_page(c);
+      if (k < 0) begin
+        send_desc(vmid_desc(c));
+        repeat (-k - 1) @(posedge clk);
+        push_req(1, 2, c, v, ACC_LOAD, 0);
+      end else begin
+        push_req(1, 2, c, v, ACC_LOAD, 0);
+        while (!req_open[1][2]) @(posedge clk);
+        repeat (k) @(posedge clk);
+        send_desc(vmid_desc(c));
+      end
+      wait_idle();
+      rounds++;
+      if (dir_mmark[1][2]) marked_rounds++;
+      check_marked_round(c, v, $sformatf("offset %0d", k));
+    end
+    $display("[%0d] mark: %0d offsets, %0d requests marked", cycle, rounds, marked_rounds);
+
+    // A request held in the input queue, with no return credit left
+    for (int k = 0; k < 4; k++) begin
+      bit [35:0] hv = fresh_page(host);
+      bit [35:0] v = fresh_page(c);
+      push_req(5, 0, host, hv, ACC_LOAD, 0);
+      wait_idle();
+      p_credit = 0;
+      for (int i = 0; i < XBAR_RET_CREDITS; i++) push_req(6 + i, 0, host, hv, ACC_LOAD, 0);
+      repeat (12) @(posedge clk);
+      push_req(1, 2, c, v, ACC_LOAD, 0);
+      while (!req_open[1][2]) @(posedge clk);
+      repeat (3 + k) @(posedge clk);
+      send_desc(vmid_desc(c));
+      repeat (6) @(posedge clk);
+      p_credit = 100;
+      wait_idle();
+      rounds++;
+      if (!dir_mmark[1][2]) fail("request in the input queue not marked");
+      check_marked_round(c, v, $sformatf("input queue %0d", k));
+    end
+
+    // A parked request, then its replay, with every MSHR walking
+    for (int k = 0; k < 24; k++) begin
+      bit [35:0] v = fresh_page(c);
+      int release_at;
+      walk_release = cycle + 100000;
+      for (int i = 0; i < NUM_MSHRS; i++) push_req(4 + i, 1, host, fresh_page(host), ACC_LOAD, 0);
+      while (!(&dut.u_mshr.ms_valid_q)) @(posedge clk);
+      push_req(1, 2, c, v, ACC_LOAD, 0);
+      while (dut.u_mshr.rp_count_q == 0) @(posedge clk);
+      if (k == 0) begin
+        send_desc(vmid_desc(c));
+        repeat (8) @(posedge clk);
+      end
+      walk_release = cycle;
+      release_at = cycle;
+      if (k > 0) begin
+        repeat (k - 1) @(posedge clk);
+        send_desc(vmid_desc(c));
+      end
+      wait_idle();
+      rounds++;
+      if (k == 0 && !dir_mmark[1][2]) fail("parked request not marked");
+      check_marked_round(c, v, $sformatf("park offset %0d", k));
+    end
+
+    // A marked MSHR takes no later miss of its key
+    begin
+      bit [35:0] v = fresh_page(c);
+      int first;
+      walk_release = cycle + 100000;
+      push_req(1, 2, c, v, ACC_LOAD, 0);
+      while (!dut.u_mshr.ms_valid_q[0] && !(|dut.u_mshr.ms_valid_q)) @(posedge clk);
+      repeat (8) @(posedge clk);
+      send_desc(vmid_desc(c));
+      while (inv_state != 0) @(posedge clk);
+      push_req(3, 3, c, v, ACC_LOAD, 0);
+      repeat (20) @(posedge clk);
+      walk_release = cycle;
+      wait_idle();
+      wait_filters_idle();
+      first = dir_serial[1][2];
+      if (!dir_ao[1][2]) fail("marked MSHR answered without the flag");
+      if (dir_serial[3][3] == first) fail("a later miss joined a marked MSHR");
+      if (dir_ao[3][3]) fail("the later miss was answered answer-only");
+      if (written_serial.exists(first)) fail("marked MSHR wrote the array");
+      if (dir_status[3][3] == STATUS_OK && !written_serial.exists(dir_serial[3][3]))
+        fail("the later miss's walk was not written");
+      rounds++;
+    end
+
+    // A miss crossed by another context's descriptor merges into nothing
+    for (int k = 0; k < 8; k++) begin
+      bit [35:0] v = fresh_page(c);
+      walk_release = cycle + 100000;
+      push_req(1, 3, c, v, ACC_LOAD, 0);
+      while (!(|dut.u_mshr.ms_valid_q)) @(posedge clk);
+      repeat (4) @(posedge clk);
+      push_req(1, 2, c, v, ACC_LOAD, 0);
+      while (!req_open[1][2]) @(posedge clk);
+      repeat (k % 4) @(posedge clk);
+      send_desc(asid_desc(host));
+      repeat (20) @(posedge clk);
+      walk_release = cycle;
+      wait_idle();
+      rounds++;
+      if (dir_ao[1][3]) fail("unmarked MSHR answered answer-only");
+      if (mk_last.substr(0, 4) == "MSHR") begin
+        if (dir_serial[1][2] != dir_serial[1][3]) fail("a miss of an open key did not merge");
+        if (dir_ao[1][2]) fail("answer-only flag on a merged miss");
+      end else if (mk_last != "answered") begin
+        n_crossed_merge++;
+        if (dir_serial[1][2] == dir_serial[1][3]) fail("a crossed miss merged into an unmarked MSHR");
+        if (!dir_ao[1][2]) fail("a crossed miss answered without the flag");
+      end
+    end
+    if (n_crossed_merge == 0) fail("no miss was crossed before it reached the MSHRs");
+
+    mk_on = 0;
+    $display("[%0d] mark: %0d rounds, %0d answer-only answers", cycle, rounds, n_ao);
+    foreach (mk_seen[w]) $display("[%0d] mark: descriptor met the request %0d times: %s",
+                                  cycle, mk_seen[w], w);
+    foreach (need[i]) if (!mk_seen.exists(need[i]))
+      fail($sformatf("no descriptor met a request %s", need[i]));
+    if (marked_rounds == 0 || marked_rounds == 34) fail("offset sweep did not reach both sides");
+    $display("[%0d] mark: %0d marked pages loaded again", cycle, n_reloads);
+    if (n_reloads == 0) fail("no marked page was loaded again");
+    $display("PERF l2slice_mark_rounds %0d", rounds);
+    walk_lat_min = 4;
+    walk_lat_max = 40;
+    p_ready = 70;
+  endtask
+
   // Steady miss traffic with every MSHR busy. The waits must stay within
   // the specification's bound, computed from the longest walk seen.
   task automatic test_starve();
@@ -2661,7 +3010,7 @@ module tb_l2slice;
     if (test_name == "merge" || test_name == "align" || test_name == "scrub" ||
         test_name == "replace" || test_name == "count" || test_name == "window" ||
         test_name == "window_inv" || test_name == "fill_clear" ||
-        test_name == "global_store" || test_name == "s2root_dup" ||
+        test_name == "global_store" || test_name == "s2root_dup" || test_name == "mark" ||
         test_name == "fill_clear_hidden" || test_name == "fill_clear_corrupt" ||
         test_name == "fill_clear_probe" || test_name == "fill_clear_sweep") begin
       traffic_on = 0;
@@ -2687,6 +3036,7 @@ module tb_l2slice;
       "fill_clear_sweep": test_clear_fill(3);
       "global_store": test_global_store();
       "s2root_dup": test_s2root_dup();
+      "mark": test_mark();
       "starve":  test_starve();
       "reset": begin
         for (int r = 0; r < 3; r++) begin

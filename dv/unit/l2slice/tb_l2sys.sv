@@ -73,6 +73,7 @@ module tb_l2sys;
       .fill_mqid(fill_mqid),
       .fill_rec(fill_rec),
       .sdn_epoch(3'd0),
+      .sdn_bc_valid(1'b0),
       .old_fill(xbar_old_fill)
   );
 

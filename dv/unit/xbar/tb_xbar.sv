@@ -36,6 +36,7 @@ module tb_xbar;
   wire [NUM_TLBS*MQ_ID_W-1:0] fill_mqid;
   wire [NUM_TLBS*RREC_W-1:0] fill_rec;
   reg [EPOCH_W-1:0] sdn_epoch;
+  reg sdn_bc_valid;
   wire old_fill;
 
   pst_xbar #(
@@ -64,6 +65,7 @@ module tb_xbar;
       .fill_mqid(fill_mqid),
       .fill_rec(fill_rec),
       .sdn_epoch(sdn_epoch),
+      .sdn_bc_valid(sdn_bc_valid),
       .old_fill(old_fill)
   );
 
@@ -138,6 +140,10 @@ module tb_xbar;
   int p_pop = 60;
   int p_pre = 60;
   int p_cancel = 5;
+  int p_bc = 5;
+  bit clear_marks = 0;
+  int n_crossed = 0;
+  int n_uncrossed = 0;
   int p_old = 10;
   int n_req = 0;
   int n_fill = 0;
@@ -206,7 +212,13 @@ module tb_xbar;
           job_t j;
           if (!routed_due[s] || routed_tlb[s] != t || routed_mq[s] != q)
             fail("slice request does not match the accepted miss");
-          if (x[SREQ_MREQ_LSB+:MREQ_W] != payload[t][q]) fail("slice request payload changed");
+          // The register's broadcast sets the mark, whatever the miss carried
+          if (x[SREQ_MREQ_LSB+:MREQ_W] != (payload[t][q] | (MREQ_W'(sdn_bc_valid) << MREQ_MARK_LSB)))
+            fail("slice request payload changed");
+          if (!payload[t][q][MREQ_MARK_LSB]) begin
+            if (sdn_bc_valid) n_crossed++;
+            else n_uncrossed++;
+          end
           if (inq[s].size() >= SLICE_INQ_DEPTH) fail("input queue overrun, credit not respected");
           j.tlb = t;
           j.mq  = q;
@@ -294,6 +306,7 @@ module tb_xbar;
             bit [MREQ_W-1:0] m;
             m = {$urandom, $urandom, $urandom, $urandom, $urandom};
             m[MREQ_MQID_LSB+:MQ_ID_W] = MQ_ID_W'(q);
+            if (clear_marks) m[MREQ_MARK_LSB] = 1'b0;
             busy[t][q] = 1;
             payload[t][q] = m;
             want_slice[t][q] = ref_slice(m[MREQ_VPN_LSB+:PN_W]);
@@ -306,6 +319,7 @@ module tb_xbar;
       end
 
       if ($urandom % 500 == 0) sdn_epoch <= sdn_epoch + 1'b1;
+      sdn_bc_valid <= ($urandom % 100) < p_bc;
     end
   endtask
 
@@ -313,6 +327,7 @@ module tb_xbar;
     in_reset = 1;
     rst_n <= 1'b0;
     l1_mreq_valid <= '0;
+    sdn_bc_valid <= 1'b0;
     repeat (3) @(posedge clk);
     for (int t = 0; t < NUM_TLBS; t++) begin
       hold[t] = 0;
@@ -341,7 +356,8 @@ module tb_xbar;
     void'($urandom(seed));
     $display("tb_xbar: test %s seed %0d, %0d cores, %0d slices", test_name, seed, NUM_CORES,
              NUM_SLICES);
-    if (test_name != "random" && test_name != "light" && test_name != "reset")
+    if (test_name != "random" && test_name != "light" && test_name != "reset" &&
+        test_name != "crossed")
       fail($sformatf("unknown test %s", test_name));
     l1_mreq_valid = '0;
     l1_mreq = '0;
@@ -354,6 +370,11 @@ module tb_xbar;
     ret_mqid = '0;
     ret_rec = '0;
     sdn_epoch = 0;
+    sdn_bc_valid = 0;
+    if (test_name == "crossed") begin
+      p_bc = 30;
+      clear_marks = 1;
+    end
     if (test_name == "light") begin
       p_req = 3;
       p_cancel = 0;
@@ -388,6 +409,9 @@ module tb_xbar;
     if (min_lat != 1)
       fail($sformatf("uncontended notice took %0d cycles after the announcement", min_lat));
     if (old_checks == 0) fail("old-fill flag never exercised");
+    $display("summary: %0d unmarked misses crossed a broadcast in the register, %0d did not",
+             n_crossed, n_uncrossed);
+    if (n_crossed == 0 || n_uncrossed == 0) fail("crossed bit not exercised both ways");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
