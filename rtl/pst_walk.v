@@ -232,6 +232,7 @@ module pst_walk (
   wire done_valid;
   wire [WCTX_W-1:0] done_sel;
   wire done_ras_valid;
+  wire [NUM_WALKERS-1:0] mark;
   wire s1f_valid;
   wire [WCTX_W-1:0] s1f_sel;
   wire s2wcf_valid;
@@ -243,6 +244,7 @@ module pst_walk (
 
   // Match broadcasts and read the outcome of each context
   reg [NUM_WALKERS-1:0] stale_match;
+  reg [NUM_WALKERS-1:0] mark_match;
   reg [NUM_WALKERS-1:0] rec_ok;
   reg [NUM_WALKERS-1:0] rec_error;
 
@@ -250,22 +252,37 @@ module pst_walk (
     for (ctx_dec = 0; ctx_dec < NUM_WALKERS; ctx_dec = ctx_dec + 1) begin
       stale_match[ctx_dec] = sdn_bc_valid && pst_inv_stales_walk(
           sdn_bc_desc, w_mode[ctx_dec], w_vmid[ctx_dec], w_tagid[ctx_dec], w_vpn[ctx_dec]);
+      mark_match[ctx_dec] = sdn_bc_valid &&
+          pst_inv_marks(sdn_bc_desc, w_mode[ctx_dec], w_vmid[ctx_dec], w_tagid[ctx_dec]);
       rec_ok[ctx_dec] = (w_rec[ctx_dec][RREC_STATUS_LSB+:STATUS_W] == STATUS_OK);
       rec_error[ctx_dec] = (w_rec[ctx_dec][RREC_STATUS_LSB+:STATUS_W] == STATUS_ERROR);
     end
   end
 
   // Take the granted slice request
+  // Compare every slice request with the descriptor ahead of the grant, to
+  // keep the compare off the grant path. A request taken in the cycle of a
+  // descriptor is in no context yet, so it is marked here.
   reg [WREQ_W-1:0] alloc_req;
   reg [SLICE_ID_W-1:0] alloc_slice;
+  reg alloc_mark;
+  reg [NUM_SLICES-1:0] wreq_mark;
 
   always @* begin
     alloc_req   = {WREQ_W{1'b0}};
     alloc_slice = {SLICE_ID_W{1'b0}};
+    alloc_mark  = 1'b0;
     for (slice_sel = 0; slice_sel < NUM_SLICES; slice_sel = slice_sel + 1) begin
+      wreq_mark[slice_sel] = wreq[slice_sel*WREQ_W+MREQ_MARK_LSB] || (sdn_bc_valid && pst_inv_marks(
+        sdn_bc_desc,
+        wreq[slice_sel*WREQ_W+MREQ_CTX_LSB+CTX_MODE_LSB+:MODE_W],
+        wreq[slice_sel*WREQ_W+MREQ_CTX_LSB+CTX_VMID_LSB+:VMID_W],
+        wreq[slice_sel*WREQ_W+MREQ_CTX_LSB+CTX_TAGID_LSB+:TAGID_W]
+      ));
       if (wreq_grant[slice_sel]) begin
         alloc_req   = alloc_req | wreq[slice_sel*WREQ_W+:WREQ_W];
         alloc_slice = alloc_slice | slice_sel[SLICE_ID_W-1:0];
+        alloc_mark  = alloc_mark | wreq_mark[slice_sel];
       end
     end
   end
@@ -473,7 +490,9 @@ module pst_walk (
       .wreq_ready(wreq_ready),
       .wreq_grant(wreq_grant),
       .alloc_take(alloc_take),
+      .alloc_mark(alloc_mark),
       .stale_match(stale_match),
+      .mark_match(mark_match),
       .rec_ok(rec_ok),
       .rec_error(rec_error),
       .s1lk_valid(s1_lk_valid),
@@ -538,7 +557,8 @@ module pst_walk (
       .ntf_valid(ntf_valid),
       .ntf_sel(ntf_sel),
       .ntf_slot(ntf_slot),
-      .stale(stale)
+      .stale(stale),
+      .mark(mark)
   );
 
   // Context data
@@ -693,6 +713,8 @@ module pst_walk (
   assign ad_host = ad_host_q;
 
   // Result, fill and epoch registers
+  // An error can leave in the cycle of a descriptor that marks its walk, so
+  // its result also takes the match of that cycle.
   pst_walk_out #(
       .NUM_SLICES(NUM_SLICES)
   ) u_out (
@@ -702,6 +724,7 @@ module pst_walk (
       .done_slice(w_slice[done_sel]),
       .done_mshr(w_mshr[done_sel]),
       .done_rec(w_rec[done_sel]),
+      .done_mark(mark[done_sel] || mark_match[done_sel]),
       .done_ras_valid(done_ras_valid),
       .done_ras_class(w_ras_class[done_sel]),
       .done_core(w_core[done_sel]),

@@ -7,7 +7,9 @@ module pst_walk_ctl (
     wreq_ready,
     wreq_grant,
     alloc_take,
+    alloc_mark,
     stale_match,
+    mark_match,
     rec_ok,
     rec_error,
     s1lk_valid,
@@ -72,7 +74,8 @@ module pst_walk_ctl (
     ntf_valid,
     ntf_sel,
     ntf_slot,
-    stale
+    stale,
+    mark
 );
 
   parameter NUM_SLICES = 4;
@@ -105,7 +108,9 @@ module pst_walk_ctl (
   output [NUM_SLICES-1:0] wreq_ready;
   output [NUM_SLICES-1:0] wreq_grant;
   output [NUM_WALKERS-1:0] alloc_take;
+  input alloc_mark;
   input [NUM_WALKERS-1:0] stale_match;
+  input [NUM_WALKERS-1:0] mark_match;
   input [NUM_WALKERS-1:0] rec_ok;
   input [NUM_WALKERS-1:0] rec_error;
   output s1lk_valid;
@@ -171,6 +176,7 @@ module pst_walk_ctl (
   output [WCTX_W-1:0] ntf_sel;
   output reg [2:0] ntf_slot;
   output [NUM_WALKERS-1:0] stale;
+  output [NUM_WALKERS-1:0] mark;
 
   integer ctx_dec;
   integer item_idx;
@@ -195,6 +201,7 @@ module pst_walk_ctl (
   // Control state of each context
   reg [PH_W-1:0] w_phase[0:NUM_WALKERS-1];
   reg [NUM_WALKERS-1:0] w_stale;
+  reg [NUM_WALKERS-1:0] w_mark;
   reg [NUM_WALKERS-1:0] w_nocache;
   reg [CSR_TIMEOUT_W-1:0] w_timer[0:NUM_WALKERS-1];
   reg [NUM_WALKERS-1:0] w_expired;
@@ -562,6 +569,7 @@ module pst_walk_ctl (
       end
       w_expired <= {NUM_WALKERS{1'b0}};
       w_stale   <= {NUM_WALKERS{1'b0}};
+      w_mark    <= {NUM_WALKERS{1'b0}};
       w_nocache <= {NUM_WALKERS{1'b0}};
       w_dneed   <= {NUM_WALKERS{1'b0}};
       w_s1f_v   <= {NUM_WALKERS{1'b0}};
@@ -673,7 +681,10 @@ module pst_walk_ctl (
               w_timer[ctx_ctl]   <= {CSR_TIMEOUT_W{1'b0}};
               w_expired[ctx_ctl] <= 1'b0;
             end else if (done_take[ctx_ctl]) begin
-              w_phase[ctx_ctl] <= rec_ok[ctx_ctl] ? PH_FILL : PH_IDLE;
+              // The registered mark is enough here. A descriptor that marks
+              // the walk in this cycle also stales it, which holds the
+              // translation back, so no marked walk reaches the fill phase.
+              w_phase[ctx_ctl] <= (rec_ok[ctx_ctl] && !w_mark[ctx_ctl]) ? PH_FILL : PH_IDLE;
               w_ras_v[ctx_ctl] <= 1'b0;
             end
           end
@@ -696,6 +707,15 @@ module pst_walk_ctl (
           end
           default:   w_phase[ctx_ctl] <= PH_IDLE;
         endcase
+
+        // Mark answer-only walks
+        // The mark survives every restart and is dropped only when the
+        // context takes its next request.
+        if (wreq_fire && alloc_onehot[ctx_ctl]) begin
+          w_mark[ctx_ctl] <= alloc_mark;
+        end else if (mark_match[ctx_ctl]) begin
+          w_mark[ctx_ctl] <= 1'b1;
+        end
 
         // Mark stale walks
         // A descriptor that meets a restart still marks the walk, which costs at
@@ -774,5 +794,6 @@ module pst_walk_ctl (
   assign eng_ga_need = w_ga_need[eng_ctx_q];
   assign eng_dneed = w_dneed[eng_ctx_q];
   assign stale = w_stale;
+  assign mark = w_mark;
 
 endmodule

@@ -7,6 +7,7 @@ module pst_walk_out (
     done_slice,
     done_mshr,
     done_rec,
+    done_mark,
     done_ras_valid,
     done_ras_class,
     done_core,
@@ -61,6 +62,7 @@ module pst_walk_out (
   input [SLICE_ID_W-1:0] done_slice;
   input [MSHR_ID_W-1:0] done_mshr;
   input [RREC_W-1:0] done_rec;
+  input done_mark;
   input done_ras_valid;
   input [RAS_CLASS_W-1:0] done_ras_class;
   input [CORE_W-1:0] done_core;
@@ -155,11 +157,12 @@ module pst_walk_out (
   end
 
   always @(posedge clk) begin
-    // Send a result with the current epoch
+    // Send a result with the current epoch and the context mark
     wrsp_slice_q <= done_slice;
     wrsp_mshr_q <= done_mshr;
     wrsp_rec_q <= done_rec;
     wrsp_rec_q[RREC_EPOCH_LSB+:EPOCH_W] <= walk_epoch;
+    wrsp_rec_q[RREC_AO_LSB] <= done_mark;
     ras_event_q[RASE_CLASS_LSB+:RAS_CLASS_W] <= done_ras_class;
     ras_event_q[RASE_CORE_LSB+:CORE_W] <= done_core;
     ras_event_q[RASE_ADDR_LSB+:PA_W] <= done_ras_addr;

@@ -9,7 +9,7 @@ module pst_walk_once_sva #(
     input logic rst_n,
     input logic [NUM_SLICES-1:0] wreq_valid,
     input logic [NUM_SLICES-1:0] wreq_ready,
-    input logic [NUM_SLICES*147-1:0] wreq,
+    input logic [NUM_SLICES*148-1:0] wreq,
     input logic [NUM_SLICES-1:0] wrsp_valid,
     input logic [2:0] wrsp_mshr,
     input logic sdn_bc_valid,
@@ -22,6 +22,11 @@ module pst_walk_once_sva #(
 
   localparam NUM_IDS = 8;
   localparam AGE_W = 24;
+
+  // Stop on a record width that the port list no longer matches
+  initial begin
+    if (WREQ_W != 148 || INVD_W != 68) $fatal(1, "pst_walk_once_sva: port widths out of date");
+  end
 
   // Requests waiting for their result, with their age and allowed age
   logic [NUM_SLICES*NUM_IDS-1:0] once_pend;

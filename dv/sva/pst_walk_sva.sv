@@ -8,9 +8,10 @@ module pst_walk_sva #(
     input logic rst_n,
     input logic [NUM_SLICES-1:0] wreq_valid,
     input logic [NUM_SLICES-1:0] wreq_ready,
-    input logic [NUM_SLICES*147-1:0] wreq,
+    input logic [NUM_SLICES*148-1:0] wreq,
     input logic [NUM_SLICES-1:0] wrsp_valid,
     input logic [2:0] wrsp_mshr,
+    input logic [110:0] wrsp_rec,
     input logic rd_valid,
     input logic rd_ready,
     input logic [2:0] rd_ctx,
@@ -34,15 +35,34 @@ module pst_walk_sva #(
     input logic s2wc_fill_valid,
     input logic ntlb_fill_valid,
     input logic sdn_bc_valid,
+    input logic [67:0] sdn_bc_desc,
     input logic sdn_bc_last,
     input logic inv_ack,
     input logic ras_valid,
     input logic [NUM_WALKERS-1:0] stale,
     input logic [NUM_WALKERS-1:0] fill_phase,
-    input logic [NUM_WALKERS-1:0] s1_fill_req
+    input logic [NUM_WALKERS-1:0] s1_fill_req,
+    input logic [NUM_WALKERS-1:0] alloc_take,
+    input logic [NUM_WALKERS-1:0] idle_phase,
+    input logic [NUM_WALKERS-1:0] busy_stale,
+    input logic done_valid,
+    input logic [2:0] done_sel,
+    input logic s1_fill_pick,
+    input logic [2:0] s1_fill_sel,
+    input logic s2wc_fill_pick,
+    input logic [2:0] s2wc_fill_sel,
+    input logic ntlb_fill_pick,
+    input logic [2:0] ntlb_fill_sel
 );
 
   `include "pst_defs.vh"
+  `include "pst_inv_match.vh"
+
+  // Stop on a record width that the port list no longer matches
+  initial begin
+    if (WREQ_W != 148 || RREC_W != 111 || INVD_W != 68)
+      $fatal(1, "pst_walk_sva: port widths out of date");
+  end
 
   // Requests waiting for their result, by slice and MSHR ID
   logic [NUM_SLICES*8-1:0] sva_pend;
@@ -156,6 +176,84 @@ module pst_walk_sva #(
   a_fill_not_stale :
   assert property (@(posedge clk) disable iff (!rst_n) (fill_phase & stale) == '0);
 
+  // Answer-only marks
+  // The checker keeps its own mark of every context from the requests and
+  // descriptors at the ports, so a context that loses its mark is caught too.
+  logic [NUM_WALKERS-1:0] sva_mark;
+  logic [NUM_WALKERS-1:0] sva_mark_now;
+  logic [NUM_WALKERS-1:0] sva_mark_covered;
+  logic [CTX_W-1:0] sva_ctx[NUM_WALKERS];
+  logic [WREQ_W-1:0] sva_take_req;
+  logic sva_take_mark;
+  logic sva_s1f_marked;
+  logic sva_s2wcf_marked;
+  logic sva_ntf_marked;
+  logic sva_done_marked;
+
+  // Find the request taken in this cycle and the marks of this cycle
+  always_comb begin
+    sva_take_req = '0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (wreq_valid[s] && wreq_ready[s]) sva_take_req = wreq[s*WREQ_W+:WREQ_W];
+    end
+    sva_take_mark = sva_take_req[MREQ_MARK_LSB] || (sdn_bc_valid && pst_inv_marks(
+      sdn_bc_desc,
+      sva_take_req[MREQ_CTX_LSB+CTX_MODE_LSB+:MODE_W],
+      sva_take_req[MREQ_CTX_LSB+CTX_VMID_LSB+:VMID_W],
+      sva_take_req[MREQ_CTX_LSB+CTX_TAGID_LSB+:TAGID_W]
+    ));
+    for (int c = 0; c < NUM_WALKERS; c++) begin
+      sva_mark_now[c] = sdn_bc_valid && pst_inv_marks(
+        sdn_bc_desc,
+        sva_ctx[c][CTX_MODE_LSB+:MODE_W],
+        sva_ctx[c][CTX_VMID_LSB+:VMID_W],
+        sva_ctx[c][CTX_TAGID_LSB+:TAGID_W]
+      );
+      sva_mark_covered[c] = !sva_mark_now[c] || idle_phase[c] || busy_stale[c];
+    end
+  end
+
+  // Track the mark of every context from its request to its next one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sva_mark <= '0;
+      sva_s1f_marked <= 1'b0;
+      sva_s2wcf_marked <= 1'b0;
+      sva_ntf_marked <= 1'b0;
+      sva_done_marked <= 1'b0;
+      for (int c = 0; c < NUM_WALKERS; c++) sva_ctx[c] <= '0;
+    end else begin
+      for (int c = 0; c < NUM_WALKERS; c++) begin
+        if (alloc_take[c]) begin
+          sva_mark[c] <= sva_take_mark;
+          sva_ctx[c]  <= sva_take_req[MREQ_CTX_LSB+:CTX_W];
+        end else if (sva_mark_now[c]) begin
+          sva_mark[c] <= 1'b1;
+        end
+      end
+      sva_s1f_marked <= s1_fill_pick && (sva_mark[s1_fill_sel] || sva_mark_now[s1_fill_sel]);
+      sva_s2wcf_marked <= s2wc_fill_pick && (sva_mark[s2wc_fill_sel] || sva_mark_now[s2wc_fill_sel]);
+      sva_ntf_marked <= ntlb_fill_pick && (sva_mark[ntlb_fill_sel] || sva_mark_now[ntlb_fill_sel]);
+      sva_done_marked <= done_valid && (sva_mark[done_sel] || sva_mark_now[done_sel]);
+    end
+  end
+
+  // Issue no walk-cache fill for a marked context
+  a_walk_no_marked_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !((s1_fill_valid && sva_s1f_marked) || (s2wc_fill_valid && sva_s2wcf_marked) ||
+        (ntlb_fill_valid && sva_ntf_marked)));
+
+  // Flag the result of a marked context, and of no other
+  a_walk_marked_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wrsp_valid != '0) |-> (wrsp_rec[RREC_AO_LSB] == sva_done_marked));
+
+  // A descriptor that marks a busy context also stales it. The walker relies
+  // on this to hold back a translation or fill in that cycle with no mark yet.
+  a_walk_mark_stales :
+  assert property (@(posedge clk) disable iff (!rst_n) (&sva_mark_covered));
+
   // Outputs stay low in reset
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -173,6 +271,14 @@ bind pst_walk pst_walk_sva #(
     .NUM_WALKERS(NUM_WALKERS)
 ) u_pst_walk_sva (
     .*,
-    .fill_phase (u_ctl.ph_fill),
-    .s1_fill_req(u_ctl.s1f_req)
+    .fill_phase(u_ctl.ph_fill),
+    .s1_fill_req(u_ctl.s1f_req),
+    .idle_phase(u_ctl.ph_idle),
+    .busy_stale(u_ctl.stale_hit),
+    .s1_fill_pick(u_ctl.s1f_valid),
+    .s1_fill_sel(u_ctl.s1f_sel),
+    .s2wc_fill_pick(u_ctl.s2wcf_valid),
+    .s2wc_fill_sel(u_ctl.s2wcf_sel),
+    .ntlb_fill_pick(u_ctl.ntf_valid),
+    .ntlb_fill_sel(u_ctl.ntf_sel)
 );

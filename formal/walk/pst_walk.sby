@@ -2,6 +2,7 @@
 owned_one owned
 once_one once
 bound_one bound
+fill_one fill
 reach_one reach
 
 [options]
@@ -19,6 +20,7 @@ smtbmc yices
 owned: read_slang -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv --top pst_walk_formal -G CHECK=0
 once: read_slang -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv --top pst_walk_formal -G CHECK=1
 bound: read_slang -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv --top pst_walk_formal -G CHECK=2
+fill: read_slang -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv --top pst_walk_formal -G CHECK=4
 reach: read_slang -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv --top pst_walk_formal -G CHECK=3
 prep -top pst_walk_formal
 memory_map

@@ -40,6 +40,7 @@ module pst_walk_formal (
   localparam CHECK_ONCE = 1;
   localparam CHECK_BOUND = 2;
   localparam CHECK_REACH = 3;
+  localparam CHECK_FILL = 4;
 
   // Walk limit and answer bounds of the specification
   // A limit of 16 lets a walk read descriptors and make updates before it
@@ -51,7 +52,7 @@ module pst_walk_formal (
   localparam LEFT_W = 8;
 
   // Free bits of the cut inputs
-  localparam REQ_FREE_W = 13;
+  localparam REQ_FREE_W = 14;
   localparam DESC_FREE_W = 16;
   localparam S1_FREE_W = 10;
   localparam S2_FREE_W = 10;
@@ -96,6 +97,7 @@ module pst_walk_formal (
       pst_cut_request[MREQ_CTX_LSB+CTX_TAGID_LSB] = free[10];
       pst_cut_request[MREQ_CTX_LSB+CTX_S1ROOT_LSB] = free[11];
       pst_cut_request[MREQ_CTX_LSB+CTX_S2ROOT_LSB] = free[12];
+      pst_cut_request[MREQ_MARK_LSB] = free[13];
     end
   endfunction
 
@@ -664,6 +666,97 @@ module pst_walk_formal (
       c_walk_cancel : cover (watch_q && cancel_valid && cancel_ctx == watch_ctx_q);
       c_walk_translate : cover (watch_answer && wrsp_rec[RREC_STATUS_LSB+:STATUS_W] == STATUS_OK);
       c_walk_stale_answer : cover (watch_answer && watch_staled_q);
+      c_walk_marked_answer :
+      cover (watch_answer && wrsp_rec[RREC_AO_LSB] && wrsp_rec[RREC_STATUS_LSB+:STATUS_W] == STATUS_OK);
+    end
+  end
+
+  // Follow the answer-only mark of every context from the ports
+  reg [NUM_WALKERS-1:0] mark_q;
+  reg [NUM_WALKERS*REQ_FREE_W-1:0] ctx_free_q;
+  reg [NUM_WALKERS-1:0] mark_now;
+  reg [REQ_FREE_W-1:0] take_free;
+  reg [WREQ_W-1:0] take_word;
+  reg [WREQ_W-1:0] ctx_word;
+  reg take_mark;
+  integer mark_i;
+  integer shadow_i;
+  integer free_i;
+
+  always @(*) begin
+    take_free = {REQ_FREE_W{1'b0}};
+    for (free_i = 0; free_i < NUM_SLICES; free_i = free_i + 1) begin
+      if (req_take[free_i]) take_free = wreq_free[free_i*REQ_FREE_W+:REQ_FREE_W];
+    end
+    take_word = pst_cut_request(take_free);
+    take_mark = take_word[MREQ_MARK_LSB] || (sdn_bc_valid && pst_inv_marks(
+      sdn_bc_desc,
+      take_word[MREQ_CTX_LSB+CTX_MODE_LSB+:MODE_W],
+      take_word[MREQ_CTX_LSB+CTX_VMID_LSB+:VMID_W],
+      take_word[MREQ_CTX_LSB+CTX_TAGID_LSB+:TAGID_W]
+    ));
+    for (mark_i = 0; mark_i < NUM_WALKERS; mark_i = mark_i + 1) begin
+      ctx_word = pst_cut_request(ctx_free_q[mark_i*REQ_FREE_W+:REQ_FREE_W]);
+      mark_now[mark_i] = sdn_bc_valid && pst_inv_marks(
+        sdn_bc_desc,
+        ctx_word[MREQ_CTX_LSB+CTX_MODE_LSB+:MODE_W],
+        ctx_word[MREQ_CTX_LSB+CTX_VMID_LSB+:VMID_W],
+        ctx_word[MREQ_CTX_LSB+CTX_TAGID_LSB+:TAGID_W]
+      );
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_q <= {NUM_WALKERS{1'b0}};
+      ctx_free_q <= {(NUM_WALKERS * REQ_FREE_W) {1'b0}};
+    end else begin
+      for (shadow_i = 0; shadow_i < NUM_WALKERS; shadow_i = shadow_i + 1) begin
+        if (u_dut.alloc_take[shadow_i]) begin
+          mark_q[shadow_i] <= take_mark;
+          ctx_free_q[shadow_i*REQ_FREE_W+:REQ_FREE_W] <= take_free;
+        end else if (mark_now[shadow_i]) begin
+          mark_q[shadow_i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Check the marks of the busy contexts and the fills they pick
+  reg mark_ok;
+  reg fill_marked;
+  reg [3:0] mark_phase;
+  reg [WREQ_W-1:0] chk_word;
+  integer fill_c;
+
+  always @(*) begin
+    mark_ok = 1'b1;
+    fill_marked = 1'b0;
+    for (fill_c = 0; fill_c < NUM_WALKERS; fill_c = fill_c + 1) begin
+      mark_phase = u_dut.u_ctl.w_phase[fill_c];
+      chk_word   = pst_cut_request(ctx_free_q[fill_c*REQ_FREE_W+:REQ_FREE_W]);
+      if (mark_phase != PH_IDLE) begin
+        if (u_dut.u_ctl.w_mark[fill_c] != mark_q[fill_c]) mark_ok = 1'b0;
+        if (u_dut.w_mode[fill_c] != chk_word[MREQ_CTX_LSB+CTX_MODE_LSB+:MODE_W] ||
+            u_dut.w_vmid[fill_c] != chk_word[MREQ_CTX_LSB+CTX_VMID_LSB+:VMID_W] ||
+            u_dut.w_tagid[fill_c] != chk_word[MREQ_CTX_LSB+CTX_TAGID_LSB+:TAGID_W])
+          mark_ok = 1'b0;
+      end
+      if (mark_phase == PH_FILL && mark_q[fill_c]) mark_ok = 1'b0;
+
+      // Take the mark of this cycle too, as the fill leaves in the next one
+      if (mark_q[fill_c] || mark_now[fill_c]) begin
+        if (u_dut.u_ctl.s1f_valid && u_dut.u_ctl.s1f_sel == fill_c) fill_marked = 1'b1;
+        if (u_dut.u_ctl.s2wcf_valid && u_dut.u_ctl.s2wcf_sel == fill_c) fill_marked = 1'b1;
+        if (u_dut.u_ctl.ntf_valid && u_dut.u_ctl.ntf_sel == fill_c) fill_marked = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && CHECK == CHECK_FILL) begin
+      a_walk_mark : assert (mark_ok);
+      a_walk_no_marked_fill : assert (!fill_marked);
     end
   end
 
