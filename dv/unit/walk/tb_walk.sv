@@ -379,6 +379,7 @@ module tb_walk;
     bit user;
     bit [2:0] core;
     int expect_err;
+    bit mark;
     ref_t at_issue;
     longint issued;
     longint started;
@@ -420,12 +421,13 @@ module tb_walk;
     w[MREQ_CTX_LSB+CTX_TAGID_LSB+:TAGID_W] = r.ctx.tagid;
     w[MREQ_CTX_LSB+CTX_S1ROOT_LSB+:PN_W] = r.ctx.s1root;
     w[MREQ_CTX_LSB+CTX_S2ROOT_LSB+:PN_W] = r.ctx.s2root;
+    w[MREQ_MARK_LSB] = r.mark;
     return w;
   endfunction
 
   // Queue a walk on a slice with a free MSHR ID
   task automatic issue(ctx_t c, bit [35:0] vpn, int acc, bit user, int slice = -1,
-                       int expect_err = 0);
+                       int expect_err = 0, bit mark = 0);
     req_t r;
     int   s;
     int   m;
@@ -435,6 +437,7 @@ module tb_walk;
     r.user = user;
     r.core = 3'($urandom_range(0, 7));
     r.expect_err = expect_err;
+    r.mark = mark;
     r.at_issue = ref_walk(c.mode, c.s1root, c.s2root, vpn, acc, user);
     forever begin
       s = (slice < 0) ? $urandom_range(0, NUM_SLICES - 1) : slice;
@@ -654,6 +657,71 @@ module tb_walk;
         end
       end
       if (bc_valid && bc_first) last_bc_seen = cycle;
+    end
+  end
+
+  // Answer-only flag of every result
+  // A request is answer-only when it arrives marked or when a marking
+  // descriptor is broadcast in its acceptance cycle or later, before the cycle
+  // in which its result leaves.
+  bit ao_busy[NUM_SLICES][NMSHR];
+  bit ao_want[NUM_SLICES][NMSHR];
+  bit [WREQ_W-1:0] ao_req[NUM_SLICES][NMSHR];
+  int ao_checked = 0;
+  int ao_set_seen = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NUM_SLICES; s++) for (int m = 0; m < NMSHR; m++) ao_busy[s][m] = 0;
+    end else begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (wrsp_valid[s] && ao_busy[s][wrsp_mshr]) begin
+          automatic int m = wrsp_mshr;
+          ao_busy[s][m] = 0;
+          ao_checked++;
+          if (wrsp_rec[RREC_AO_LSB]) ao_set_seen++;
+          if (wrsp_rec[RREC_AO_LSB] != ao_want[s][m])
+            fail($sformatf(
+                 "slice %0d mshr %0d: result with RREC_AO %0d, expected %0d",
+                 s,
+                 m,
+                 wrsp_rec[RREC_AO_LSB],
+                 ao_want[s][m]
+                 ));
+        end
+      end
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (wreq_valid[s] && wreq_ready[s]) begin
+          automatic bit [WREQ_W-1:0] w = wreq[s*WREQ_W+:WREQ_W];
+          automatic int m = int'(w[MREQ_MQID_LSB+:MQ_ID_W]);
+          ao_busy[s][m] = 1;
+          ao_want[s][m] = w[MREQ_MARK_LSB];
+          ao_req[s][m]  = w;
+        end
+      end
+      if (bc_valid)
+        for (int s = 0; s < NUM_SLICES; s++)
+        for (int m = 0; m < NMSHR; m++)
+        if (ao_busy[s][m] && pst_inv_marks(
+                bc_desc,
+                ao_req[s][m][MREQ_CTX_LSB+CTX_MODE_LSB+:MODE_W],
+                ao_req[s][m][MREQ_CTX_LSB+CTX_VMID_LSB+:VMID_W],
+                ao_req[s][m][MREQ_CTX_LSB+CTX_TAGID_LSB+:TAGID_W]
+            ))
+          ao_want[s][m] = 1;
+    end
+  end
+
+  // Walk-cache fills, counted for the tests that run one walk at a time
+  int s1wc_fill_count = 0;
+  int s2wc_fill_count = 0;
+  int ntlb_fill_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      s1wc_fill_count += s1_fill_valid;
+      s2wc_fill_count += s2wc_fill_valid;
+      ntlb_fill_count += ntlb_fill_valid;
     end
   end
 
