@@ -561,6 +561,24 @@ module pst_walk (
       .mark(mark)
   );
 
+  // Turn the walk-cache answers of marked walks into misses
+  // The walk caches are keyed without the stage-2 root, so once a walk is
+  // marked they may hold entries of the context that replaced its own. The
+  // registered mark is enough, as an answer taken in the marking cycle comes
+  // from entries written before the descriptor.
+  wire s1_owner_marked = |(s1_take & mark);
+  wire s2_owner_marked = |(s2_take & mark);
+  reg [S1R_W_TOTAL-1:0] s1_rsp_use;
+  reg [S2R_W_TOTAL-1:0] s2_rsp_use;
+
+  always @* begin
+    s1_rsp_use = s1_rsp;
+    s1_rsp_use[S1R_HIT_LSB] = s1_rsp[S1R_HIT_LSB] && !s1_owner_marked;
+    s2_rsp_use = s2_rsp;
+    s2_rsp_use[S2R_NHIT_LSB] = s2_rsp[S2R_NHIT_LSB] && !s2_owner_marked;
+    s2_rsp_use[S2R_WHIT_LSB] = s2_rsp[S2R_WHIT_LSB] && !s2_owner_marked;
+  end
+
   // Context data
   always @(posedge clk) begin
     for (ctx_dat = 0; ctx_dat < NUM_WALKERS; ctx_dat = ctx_dat + 1) begin
@@ -582,11 +600,11 @@ module pst_walk (
       // Capture lookup and read responses
       if (s1_take[ctx_dat]) begin
         w_ev[ctx_dat]   <= EV_S1;
-        w_data[ctx_dat] <= s1_rsp;
+        w_data[ctx_dat] <= s1_rsp_use;
       end
       if (s2_take[ctx_dat]) begin
         w_ev[ctx_dat]   <= EV_S2;
-        w_data[ctx_dat] <= {{(DATA_W - S2R_W_TOTAL) {1'b0}}, s2_rsp};
+        w_data[ctx_dat] <= {{(DATA_W - S2R_W_TOTAL) {1'b0}}, s2_rsp_use};
       end
       if (rd_take[ctx_dat]) begin
         w_ev[ctx_dat] <= EV_RD;

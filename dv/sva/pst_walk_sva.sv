@@ -52,7 +52,15 @@ module pst_walk_sva #(
     input logic s2wc_fill_pick,
     input logic [2:0] s2wc_fill_sel,
     input logic ntlb_fill_pick,
-    input logic [2:0] ntlb_fill_sel
+    input logic [2:0] ntlb_fill_sel,
+    input logic [NUM_WALKERS-1:0] s1_take,
+    input logic [NUM_WALKERS-1:0] s2_take,
+    input logic [NUM_WALKERS-1:0] step_take,
+    input logic [2:0] eng_ctx,
+    input logic [1:0] eng_ev,
+    input logic eng_s1wc_use,
+    input logic eng_ntlb_hit,
+    input logic eng_s2wc_hit
 );
 
   `include "pst_defs.vh"
@@ -249,6 +257,28 @@ module pst_walk_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (wrsp_valid != '0) |-> (wrsp_rec[RREC_AO_LSB] == sva_done_marked));
 
+  // Record whether each context was marked before its last walk-cache answer
+  logic [NUM_WALKERS-1:0] sva_answer_marked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sva_answer_marked <= '0;
+    end else begin
+      for (int c = 0; c < NUM_WALKERS; c++) begin
+        if (s1_take[c] || s2_take[c]) sva_answer_marked[c] <= sva_mark[c];
+      end
+    end
+  end
+
+  // Find a walk-cache hit that the engine uses in this cycle
+  wire sva_eng_hit = (eng_ev == 2'd0 && eng_s1wc_use) ||
+      (eng_ev == 2'd1 && (eng_ntlb_hit || eng_s2wc_hit));
+
+  // Use no walk-cache hit that a context received after it was marked
+  a_walk_marked_nocache :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(step_take[eng_ctx] && sva_answer_marked[eng_ctx] && sva_eng_hit));
+
   // A descriptor that marks a busy context also stales it. The walker relies
   // on this to hold back a translation or fill in that cycle with no mark yet.
   a_walk_mark_stales :
@@ -280,5 +310,9 @@ bind pst_walk pst_walk_sva #(
     .s2wc_fill_pick(u_ctl.s2wcf_valid),
     .s2wc_fill_sel(u_ctl.s2wcf_sel),
     .ntlb_fill_pick(u_ctl.ntf_valid),
-    .ntlb_fill_sel(u_ctl.ntf_sel)
+    .ntlb_fill_sel(u_ctl.ntf_sel),
+    .eng_ev(u_step.st_ev),
+    .eng_s1wc_use(u_step.step_s1_use),
+    .eng_ntlb_hit(u_step.step_n_hit),
+    .eng_s2wc_hit(u_step.step_w_hit)
 );

@@ -10,6 +10,7 @@ dv/sva/pst_top_sva.sv
 dv/sva/pst_l2_dupway_sva.sv
 dv/sva/pst_nostale_sva.sv
 dv/sva/pst_walk_once_sva.sv
+dv/sva/pst_walk_sva.sv
 dv/tb/pst_tb_flip.sv
 dv/tb/pst_tb_flip_entry.sv
 dv/top/tb_top.sv

@@ -753,10 +753,33 @@ module pst_walk_formal (
     end
   end
 
+  // Follow whether each context was marked before its last walk-cache answer
+  reg [NUM_WALKERS-1:0] answer_marked_q;
+  integer answer_i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_marked_q <= {NUM_WALKERS{1'b0}};
+    end else begin
+      for (answer_i = 0; answer_i < NUM_WALKERS; answer_i = answer_i + 1) begin
+        if (u_dut.s1_take[answer_i] || u_dut.s2_take[answer_i]) begin
+          answer_marked_q[answer_i] <= mark_q[answer_i];
+        end
+      end
+    end
+  end
+
+  // Find a walk-cache hit that the engine uses for such a context
+  wire eng_cache_hit = (u_dut.u_step.st_ev == 2'd0 && u_dut.u_step.step_s1_use) ||
+      (u_dut.u_step.st_ev == 2'd1 && (u_dut.u_step.step_n_hit || u_dut.u_step.step_w_hit));
+  wire marked_hit = u_dut.step_take[u_dut.eng_ctx] && answer_marked_q[u_dut.eng_ctx] &&
+      eng_cache_hit;
+
   always @(posedge clk) begin
     if (rst_n && CHECK == CHECK_FILL) begin
       a_walk_mark : assert (mark_ok);
       a_walk_no_marked_fill : assert (!fill_marked);
+      a_walk_marked_nocache : assert (!marked_hit);
     end
   end
 

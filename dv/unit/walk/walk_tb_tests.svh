@@ -1516,6 +1516,179 @@ task automatic t_batch_epoch();
   if (batches < Walks / 20) fail($sformatf("only %0d batches", batches));
 endtask
 
+// Count the walk-cache hits at the lookup ports while offer_count is set
+bit offer_count = 0;
+int offered_s1wc = 0;
+int offered_ntlb = 0;
+int offered_s2wc = 0;
+bit [PWC_LAT-1:0] offer_s1_pipe = '0;
+bit [PWC_LAT-1:0] offer_s2_pipe = '0;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    offer_s1_pipe <= '0;
+    offer_s2_pipe <= '0;
+  end else begin
+    offer_s1_pipe <= {offer_s1_pipe[PWC_LAT-2:0], s1_lk_valid};
+    offer_s2_pipe <= {offer_s2_pipe[PWC_LAT-2:0], s2_lk_valid};
+    if (offer_count && offer_s1_pipe[PWC_LAT-1] && s1_rsp[S1R_HIT_LSB]) offered_s1wc++;
+    if (offer_count && offer_s2_pipe[PWC_LAT-1] && s2_rsp[S2R_NHIT_LSB]) offered_ntlb++;
+    if (offer_count && offer_s2_pipe[PWC_LAT-1] && !s2_rsp[S2R_NHIT_LSB] && s2_rsp[S2R_WHIT_LSB])
+      offered_s2wc++;
+  end
+end
+
+// Build two contexts of one VMID and one guest root value, whose stage-2
+// roots place the guest root table on different pages
+task automatic build_root_pair(bit [15:0] vmid, output ctx_t old_c, output ctx_t new_c);
+  old_c = nctx;
+  new_c = nctx;
+  old_c.vmid = vmid;
+  new_c.vmid = vmid;
+  old_c.s2root = alloc_pa();
+  new_c.s2root = alloc_pa();
+  g_s2root = new_c.s2root;
+  g_nested = 1;
+  new_c.s1root = alloc_gtable();
+  old_c.s1root = new_c.s1root;
+  hmap(old_c.s2root, old_c.s1root, alloc_pa(), 0, g_tbl_s2attr);
+endtask
+
+// Wait for a number of results beyond a count, then until no fill has come for 64 cycles
+task automatic wait_results(int base, int count);
+  longint start = cycle;
+  int quiet = 0;
+  while (completed < base + count && cycle - start < 40000) @(posedge clk);
+  if (completed < base + count) fail($sformatf("only %0d of %0d results", completed - base, count));
+  while (quiet < 64) begin
+    @(posedge clk);
+    if (s1_fill_valid || s2wc_fill_valid || ntlb_fill_valid) quiet = 0;
+    else quiet++;
+  end
+endtask
+
+// Check that a walk through one root and through the other give different outcomes
+function automatic void check_roots_differ(string what, ctx_t old_c, ctx_t new_c, bit [35:0] va);
+  ref_t r_old = ref_walk(1, old_c.s1root, old_c.s2root, va, 1, 0);
+  ref_t r_new = ref_walk(1, new_c.s1root, new_c.s2root, va, 1, 0);
+  if (r_old.status != STATUS_OK)
+    fail($sformatf("mark_nocache setup: %s, the old root does not translate %h", what, va));
+  if (r_new.status == STATUS_OK && r_new.ppn == r_old.ppn)
+    fail($sformatf("mark_nocache setup: %s, both roots map %h to %h", what, va, r_old.ppn));
+endfunction
+
+// Walk a retired stage-2 root with marked walks while the walk caches hold
+// entries of the same VMID and guest root made through its successor. Each
+// result must come from the tables of its own root.
+task automatic t_mark_nocache();
+  ctx_t old_c, new_c;
+  bit [35:0] va, va_far;
+  bit [15:0] vmid = 16'h0600;
+  int base;
+  int s1wc_total = 0;
+  int ntlb_total = 0;
+  int s2wc_total = 0;
+
+  // Mark the walks by their requests, with stage-2 leaves of each size
+  for (int ss = 0; ss < 3; ss++) begin
+    build_root_pair(vmid++, old_c, new_c);
+    va = new_va(0);
+    void'(map_nested_at(new_c, va, 0, ss, GL_ALL, HL_S2));
+    void'(map_nested_at(old_c, va, 0, ss, GL_ALL, HL_S2));
+    va_far = map_nested_at(old_c, new_va(0), 0, 0, GL_ALL, HL_S2);
+    check_roots_differ("request mark", old_c, new_c, va);
+    check_roots_differ("request mark, far page", old_c, new_c, va_far);
+    $display(
+        "mark_nocache: VMID %h, stage-2 size %0d, marked requests beside entries of the new root",
+        old_c.vmid, ss);
+
+    // Fill the walk caches through the new root
+    single(new_c, va, 1, 0);
+    single(new_c, va, 1, 0);
+
+    // Walk the old root with marked requests
+    offered_s1wc = 0;
+    offered_ntlb = 0;
+    offered_s2wc = 0;
+    offer_count  = 1;
+    issue(old_c, va, 1, 0, -1, 0, 1);
+    drain();
+    issue(old_c, va_far, 1, 0, -1, 0, 1);
+    drain();
+    offer_count = 0;
+    $display(
+        "mark_nocache: walk-cache hits offered to the marked walks: S1WC %0d, NTLB %0d, S2WC %0d",
+        offered_s1wc, offered_ntlb, offered_s2wc);
+    s1wc_total += offered_s1wc;
+    ntlb_total += offered_ntlb;
+    s2wc_total += offered_s2wc;
+
+    // Walk the new root again, whose entries must still serve it
+    single(new_c, va, 1, 0);
+  end
+
+  // Mark the walk by INV_S2_VMID while it runs, then restart it once the
+  // walk caches hold entries of the new root
+  for (int ss = 0; ss < 3; ss++) begin
+    bit [INVD_W-1:0] q[$];
+    longint start;
+    build_root_pair(vmid++, old_c, new_c);
+    va = new_va(0);
+    void'(map_nested_at(new_c, va, 0, ss, GL_ALL, HL_S2));
+    void'(map_nested_at(old_c, va, 0, ss, GL_ALL & ~64'h20, HL_S2));
+    check_roots_differ("descriptor mark", old_c, new_c, va);
+    $display("mark_nocache: VMID %h, stage-2 size %0d, INV_S2_VMID during the walk of the old root",
+             old_c.vmid, ss);
+
+    // Start the old-root walk and mark it, and hold its guest A update
+    ad_block = 1;
+    issue(old_c, va, 1, 0);
+    repeat (20) @(posedge clk);
+    while (old_fill) @(posedge clk);
+    q.push_back(inv_desc(INV_S2_VMID, 0, 0, old_c.vmid));
+    broadcast(q);
+    start = cycle;
+    while (!ad_valid && cycle - start < 20000) @(posedge clk);
+    if (!ad_valid) fail("mark_nocache: the old-root walk never asked for its update");
+
+    // Fill the walk caches through the new root while the update waits
+    base = completed;
+    issue(new_c, va, 1, 0);
+    wait_results(base, 1);
+    base = completed;
+    issue(new_c, va, 1, 0);
+    wait_results(base, 1);
+    if (!ad_valid || outstanding() != 1)
+      fail("mark_nocache: the old-root walk did not wait for its update");
+
+    // Stale the walk without clearing any entry of the new root, then let it restart
+    offered_s1wc = 0;
+    offered_ntlb = 0;
+    offered_s2wc = 0;
+    offer_count  = 1;
+    q.delete();
+    while (old_fill) @(posedge clk);
+    q.push_back(inv_desc(INV_GUEST_VA, va, old_c.tagid ^ 12'h1, old_c.vmid));
+    broadcast(q);
+    ad_block = 0;
+    drain();
+    offer_count = 0;
+    $display(
+        "mark_nocache: walk-cache hits offered to the restarted walk: S1WC %0d, NTLB %0d, S2WC %0d",
+        offered_s1wc, offered_ntlb, offered_s2wc);
+    s1wc_total += offered_s1wc;
+    ntlb_total += offered_ntlb;
+    s2wc_total += offered_s2wc;
+    single(new_c, va, 1, 0);
+  end
+
+  // Require every walk cache to have offered a hit to a marked walk
+  $display("mark_nocache: hits offered to marked walks in all: S1WC %0d, NTLB %0d, S2WC %0d",
+           s1wc_total, ntlb_total, s2wc_total);
+  if (s1wc_total == 0 || ntlb_total == 0 || s2wc_total == 0)
+    fail("mark_nocache: some walk cache never offered a hit to a marked walk");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "modes": t_modes();
@@ -1540,6 +1713,7 @@ task automatic run_test(string name);
     "stale_timeout": t_stale_timeout();
     "batch_epoch": t_batch_epoch();
     "mark_accept": t_mark_accept();
+    "mark_nocache": t_mark_nocache();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
