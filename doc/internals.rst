@@ -225,7 +225,10 @@ in the ``RREC`` record (``RREC_AO_LSB``).
    * - Crossbar request register, slice input queue, slice S0 to S3
      - A crossed bit, set by any ``bc_valid`` at all in a cycle in which the
        request is held there, including the cycle in which the next holder
-       takes it. The crossbar has ``sdn_bc_valid`` for this alone.
+       takes it. The crossbar has ``sdn_bc_valid`` for this alone. A request
+       stays in the crossbar's register for exactly the cycle in which the
+       slice takes it, so there the crossed bit is that cycle's
+       ``bc_valid`` ORed into the mark, with no flop.
    * - MSHR, park and replay entry
      - Takes the request's mark ORed with its crossed bit, and compares every
        descriptor while it holds the request. A marked MSHR takes no merge
@@ -236,7 +239,8 @@ in the ``RREC`` record (``RREC_AO_LSB``).
    * - Walk context
      - Takes the request's mark, compares the descriptor of the cycle in
        which it is loaded and of every later cycle until its result leaves.
-       A marked context issues no S1WC, S2WC or NTLB fill, returns its
+       A marked context takes every walk-cache answer captured after it is
+       marked as a miss, issues no S1WC, S2WC or NTLB fill, returns its
        result with ``RREC_AO`` set, and stays marked through every restart.
 
 A slice forwards a walk result with ``RREC_AO`` set when the result has it
