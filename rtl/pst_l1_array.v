@@ -22,7 +22,8 @@ module pst_l1_array (
     inv_desc,
     fill_we,
     fill_tag,
-    fill_data
+    fill_data,
+    fill_undo
 );
   parameter ENTRIES = 32;
   parameter NUM_PORTS = 1;
@@ -74,6 +75,7 @@ module pst_l1_array (
   input fill_we;
   input [TAG_W-1:0] fill_tag;
   input [DATA_W-1:0] fill_data;
+  input fill_undo;
 
   // Entry storage, reached by name from the testbench fault injector
   reg [TAG_W-1:0] l1_tag_q[0:ENTRIES-1];
@@ -83,6 +85,7 @@ module pst_l1_array (
   reg [ENTRIES-1:0] l1_vld_dup_q;
   reg [ENTRIES-1:0] l1_used_q;
   reg [ENTRIES-1:0] l1_chg_q;
+  reg [IDX_W-1:0] l1_last_victim_q;
 
   reg [NUM_PORTS*ENTRIES-1:0] l1_hit_s1;
   reg [NUM_PORTS*ENTRIES-1:0] l1_ok_s1;
@@ -263,6 +266,9 @@ module pst_l1_array (
     l1_chk_clear = l1_multi_clr & l1_vld_q;
     if (|s1_valid) l1_chk_clear = l1_chk_clear | l1_err_s1;
     l1_clear = l1_inv_now | l1_overlap | l1_multi_clr | l1_chk_clear;
+    // Remove last cycle's fill when its late verdict says so. The changed
+    // flag then drops any stage-2 hit read from it in between.
+    if (fill_undo) l1_clear[l1_last_victim_q] = 1'b1;
     l1_used_next = l1_used_q | l1_used_set;
     if (fill_we) l1_used_next[l1_victim] = 1'b1;
     if (&l1_used_next) begin
@@ -280,8 +286,10 @@ module pst_l1_array (
       l1_used_q <= {ENTRIES{1'b0}};
       l1_chg_q <= {ENTRIES{1'b0}};
       l1_par_q <= {ENTRIES{1'b0}};
+      l1_last_victim_q <= {IDX_W{1'b0}};
     end else begin
       l1_chg_q <= l1_clear;
+      if (fill_we) l1_last_victim_q <= l1_victim;
       for (i = 0; i < ENTRIES; i = i + 1) begin
         if (l1_clear[i] && l1_vld_q[i]) l1_par_q[i] <= ~l1_par_q[i];
         if (l1_clear[i]) begin

@@ -7,15 +7,25 @@ module pst_l1_missq (
     s1_key,
     s1_acc,
     s1_user,
+    s1_mark,
     s1_match,
     s1_same,
     busy,
+    mark,
     free_any,
     alloc_valid,
     alloc_idx,
     alloc_key,
     alloc_acc,
     alloc_user,
+    wait_valid,
+    wait_idx,
+    wait_mark,
+    keys,
+    out_ctx,
+    ent_match,
+    alloc_match,
+    out_match,
     sel_idx,
     sel_key,
     sel_acc,
@@ -24,6 +34,7 @@ module pst_l1_missq (
     done_valid,
     done_idx,
     done_resend,
+    done_mark,
     mreq_valid,
     mreq_ready,
     mreq
@@ -44,15 +55,25 @@ module pst_l1_missq (
   input [NUM_PORTS*KEY_W-1:0] s1_key;
   input [NUM_PORTS*ACC_W-1:0] s1_acc;
   input [NUM_PORTS-1:0] s1_user;
+  input [NUM_PORTS-1:0] s1_mark;
   output [NUM_PORTS*MQ_N-1:0] s1_match;
   output [NUM_PORTS*MQ_N-1:0] s1_same;
   output [MQ_N-1:0] busy;
+  output [MQ_N-1:0] mark;
   output free_any;
   input [NUM_PORTS-1:0] alloc_valid;
   input [NUM_PORTS*MQ_ID_W-1:0] alloc_idx;
   input [NUM_PORTS*KEY_W-1:0] alloc_key;
   input [NUM_PORTS*ACC_W-1:0] alloc_acc;
   input [NUM_PORTS-1:0] alloc_user;
+  input [NUM_PORTS-1:0] wait_valid;
+  input [NUM_PORTS*MQ_ID_W-1:0] wait_idx;
+  input [NUM_PORTS-1:0] wait_mark;
+  output [MQ_N*KEY_W-1:0] keys;
+  output [CTX_W-1:0] out_ctx;
+  input [MQ_N-1:0] ent_match;
+  input [NUM_PORTS-1:0] alloc_match;
+  input out_match;
   input [MQ_ID_W-1:0] sel_idx;
   output [KEY_W-1:0] sel_key;
   output [ACC_W-1:0] sel_acc;
@@ -61,6 +82,7 @@ module pst_l1_missq (
   input done_valid;
   input [MQ_ID_W-1:0] done_idx;
   input done_resend;
+  output done_mark;
   output mreq_valid;
   input mreq_ready;
   output [MREQ_W-1:0] mreq;
@@ -72,6 +94,7 @@ module pst_l1_missq (
   reg mq_out_valid_q;
   reg [MREQ_W-1:0] mq_out_q;
   reg [MQ_ID_W-1:0] mq_next_q;
+  reg [MQ_N-1:0] mq_mark_q;
 
   reg [NUM_PORTS*MQ_N-1:0] mq_match_s1;
   reg [NUM_PORTS*MQ_N-1:0] mq_same_s1;
@@ -84,6 +107,8 @@ module pst_l1_missq (
   reg [MQ_N-1:0] mq_new_send;
   reg mq_send_found;
   reg [MQ_ID_W-1:0] mq_send_idx;
+  reg [MQ_N-1:0] mq_mark_next;
+  reg [MREQ_W-1:0] mq_mreq;
 
 
   // Match stage-1 keys and list busy entries
@@ -98,7 +123,8 @@ module pst_l1_missq (
       mq_busy[i] = (mq_state_q[i] != MQ_FREE);
       mq_send[i] = (mq_state_q[i] == MQ_SEND);
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
-        mq_match_s1[p*MQ_N+i] = mq_busy[i] && (mq_key_q[i] == s1_key[p*KEY_W+:KEY_W]);
+        mq_match_s1[p*MQ_N+i] = mq_busy[i] && (!mq_mark_q[i] || s1_mark[p]) &&
+            (mq_key_q[i] == s1_key[p*KEY_W+:KEY_W]);
         mq_same_s1[p*MQ_N+i] = mq_match_s1[p*MQ_N+i] &&
             (mq_acc_q[i] == s1_acc[p*ACC_W+:ACC_W]) && (mq_user_q[i] == s1_user[p]);
       end
@@ -108,13 +134,23 @@ module pst_l1_missq (
   assign s1_match = mq_match_s1;
   assign s1_same = mq_same_s1;
   assign busy = mq_busy;
-  assign free_any = !(&mq_busy);
+  assign mark = mq_mark_q;
+  assign out_ctx = mq_out_q[MREQ_CTX_LSB+:CTX_W];
+
+  genvar gk;
+  generate
+    for (gk = 0; gk < MQ_N; gk = gk + 1) begin : g_keys
+      assign keys[gk*KEY_W+:KEY_W] = mq_key_q[gk];
+    end
+  endgenerate
+  assign done_mark = mq_mark_q[done_idx];
+  assign free_any  = !(&mq_busy);
 
   // Read one entry for the fill path
-  assign sel_key = mq_key_q[sel_idx];
-  assign sel_acc = mq_acc_q[sel_idx];
-  assign sel_user = mq_user_q[sel_idx];
-  assign sel_wait = (mq_state_q[sel_idx] == MQ_WAIT);
+  assign sel_key   = mq_key_q[sel_idx];
+  assign sel_acc   = mq_acc_q[sel_idx];
+  assign sel_user  = mq_user_q[sel_idx];
+  assign sel_wait  = (mq_state_q[sel_idx] == MQ_WAIT);
 
   // Pick the waiting entry to send, round robin from the pointer
   // Each waiting entry is passed over by at most MQ_N - 1 others before
@@ -177,6 +213,31 @@ module pst_l1_missq (
     end
   end
 
+  // Mark the entries that a descriptor retires
+  // Every entry compares every descriptor, an allocated entry takes its
+  // slot's mark and the descriptor of its allocation cycle, and a marked
+  // slot that joins an entry marks it.
+  always @* begin : b_mark
+    integer i;
+    integer p;
+    for (i = 0; i < MQ_N; i = i + 1) begin
+      mq_mark_next[i] = mq_mark_q[i] || ent_match[i];
+      for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        if (alloc_valid[p] && (alloc_idx[p*MQ_ID_W+:MQ_ID_W] == i[MQ_ID_W-1:0]))
+          mq_mark_next[i] = alloc_match[p];
+      end
+      for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        if (wait_valid[p] && wait_mark[p] && (wait_idx[p*MQ_ID_W+:MQ_ID_W] == i[MQ_ID_W-1:0]))
+          mq_mark_next[i] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : b_mark_q
+    if (!rst_n) mq_mark_q <= {MQ_N{1'b0}};
+    else mq_mark_q <= mq_mark_next;
+  end
+
   // Capture entry payloads
   always @(posedge clk) begin : b_payload
     integer p;
@@ -211,10 +272,19 @@ module pst_l1_missq (
       mq_out_q[MREQ_USER_LSB] <= mq_user_q[mq_load_idx];
       mq_out_q[MREQ_CORE_LSB+:CORE_W] <= core_id;
       mq_out_q[MREQ_MQID_LSB+:MQ_ID_W] <= mq_load_idx;
+      mq_out_q[MREQ_MARK_LSB] <= 1'b0;
     end
   end
 
+  // Mark the outgoing request
+  // The entry's mark goes out with a match of the current cycle, so a
+  // descriptor in the cycle that the crossbar takes the request is not lost.
+  always @* begin : b_mreq
+    mq_mreq = mq_out_q;
+    mq_mreq[MREQ_MARK_LSB] = mq_mark_q[mq_out_q[MREQ_MQID_LSB+:MQ_ID_W]] || out_match;
+  end
+
   assign mreq_valid = mq_out_valid_q;
-  assign mreq = mq_out_q;
+  assign mreq = mq_mreq;
 
 endmodule

@@ -10,6 +10,10 @@ module pst_l1_slots (
     fill_idx,
     fill_acc,
     fill_user,
+    fill_kill,
+    sl_ctx,
+    sl_match,
+    s2_match,
     mq_free_any,
     rp_count,
     rp_sel,
@@ -19,6 +23,7 @@ module pst_l1_slots (
     rp_user,
     rp_ctx,
     rp_own,
+    rp_mark,
     ans_pend,
     notice_wait,
     room,
@@ -35,6 +40,7 @@ module pst_l1_slots (
     s2_to_wait,
     s2_to_replay,
     s2_wait_idx,
+    s2_mark,
     lk_rsp_valid,
     lk_rsp_id,
     lk_rsp_status,
@@ -85,6 +91,7 @@ module pst_l1_slots (
   localparam [2:0] SL_ANSWER = 3'd2;
   localparam [2:0] SL_REPLAY = 3'd3;
   localparam [2:0] SL_FLY = 3'd4;
+  localparam [2:0] SL_SENT = 3'd5;
 
   input clk;
   input rst_n;
@@ -95,6 +102,10 @@ module pst_l1_slots (
   input [MQ_ID_W-1:0] fill_idx;
   input [ACC_W-1:0] fill_acc;
   input fill_user;
+  input fill_kill;
+  output [NSL*CTX_W-1:0] sl_ctx;
+  input [NSL-1:0] sl_match;
+  input [NP-1:0] s2_match;
   input mq_free_any;
   output [RP_CNT_W-1:0] rp_count;
   output [NP-1:0] rp_sel;
@@ -104,6 +115,7 @@ module pst_l1_slots (
   output [NP-1:0] rp_user;
   output [NP*CTX_W-1:0] rp_ctx;
   output [NP-1:0] rp_own;
+  output [NP-1:0] rp_mark;
   output [NP-1:0] ans_pend;
   output [NP-1:0] notice_wait;
   output [NP-1:0] room;
@@ -120,6 +132,7 @@ module pst_l1_slots (
   input [NP-1:0] s2_to_wait;
   input [NP-1:0] s2_to_replay;
   input [NP*MQ_ID_W-1:0] s2_wait_idx;
+  output [NP-1:0] s2_mark;
   output [NP-1:0] lk_rsp_valid;
   output [NP*LK_ID_W-1:0] lk_rsp_id;
   output [NP*STATUS_W-1:0] lk_rsp_status;
@@ -142,6 +155,7 @@ module pst_l1_slots (
   reg [ACC_W-1:0] l1_sl_acc_q[0:NSL-1];
   reg [NSL-1:0] l1_sl_user_q;
   reg [NSL-1:0] l1_sl_own_q;
+  reg [NSL-1:0] l1_sl_mark_q;
   reg [CTX_W-1:0] l1_sl_ctx_q[0:NSL-1];
   reg [ANS_W-1:0] l1_sl_ans_q[0:NSL-1];
 
@@ -157,6 +171,10 @@ module pst_l1_slots (
   reg [NP*VA_W-1:0] l1_rsp_va_q;
   reg [NP*ANS_W-1:0] l1_rsp_ans_q;
 
+  // Answers of last cycle's fill, taken back by a late kill
+  reg [NSL-1:0] l1_fill_answer_q;
+  reg [NP-1:0] l1_rsp_fill_q;
+
   reg [NSL-1:0] l1_rp_oldest;
   reg [RP_CNT_W-1:0] l1_rp_count;
   reg [NP-1:0] l1_rp_sel;
@@ -167,6 +185,8 @@ module pst_l1_slots (
   reg [NP-1:0] l1_rp_user;
   reg [NP*CTX_W-1:0] l1_rp_ctx;
   reg [NP-1:0] l1_rp_own;
+  reg [NP-1:0] l1_rp_mark;
+  reg [NP-1:0] l1_s2_mark;
   reg [NP-1:0] l1_ans_pend;
   reg [NP-1:0] l1_notice_wait;
   reg [NP-1:0] l1_room;
@@ -335,8 +355,34 @@ module pst_l1_slots (
       l1_rp_user[p] = l1_sl_user_q[k];
       l1_rp_ctx[p*CTX_W+:CTX_W] = l1_sl_ctx_q[k];
       l1_rp_own[p] = l1_sl_own_q[k];
+      l1_rp_mark[p] = l1_sl_mark_q[k];
     end
   end
+
+  // Mark the stage-2 request
+  // A replay keeps its slot's mark, and the result goes to the miss queue
+  // with the request, so a slot that allocates or joins an entry in the
+  // cycle of its compare passes the mark on.
+  always @* begin : b_s2_mark
+    integer p;
+    // Slot indices use the low bits only
+    /* verilator lint_off UNUSEDSIGNAL */
+    integer k;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (p = 0; p < NP; p = p + 1) begin
+      k = p * SLOTS + {{(32 - SLOT_W) {1'b0}}, l1_slot_s2[p*SLOT_W+:SLOT_W]};
+      l1_s2_mark[p] = s2_match[p] || (s2_replay[p] && l1_sl_mark_q[k]);
+    end
+  end
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < NSL; gs = gs + 1) begin : g_ctx
+      assign sl_ctx[gs*CTX_W+:CTX_W] = l1_sl_ctx_q[gs];
+    end
+  endgenerate
+
+  assign s2_mark = l1_s2_mark;
 
   assign rp_count = l1_rp_count;
   assign rp_sel = l1_rp_sel;
@@ -346,6 +392,7 @@ module pst_l1_slots (
   assign rp_user = l1_rp_user;
   assign rp_ctx = l1_rp_ctx;
   assign rp_own = l1_rp_own;
+  assign rp_mark = l1_rp_mark;
   assign ans_pend = l1_ans_pend;
   assign notice_wait = l1_notice_wait;
   assign room = l1_room;
@@ -377,7 +424,8 @@ module pst_l1_slots (
   // The first answer of a fill goes out directly, because the notice kept
   // new requests out of this stage-2 cycle. A replay that hits in the same
   // cycle parks its answer in its slot. A hit on an entry that a descriptor
-  // covers now is not answered and replays.
+  // covers now is not answered and replays. No parked answer drains in the
+  // cycle of a fill kill, because it may belong to the killed fill.
   always @* begin : b_rsp_source
     integer p;
     integer s;
@@ -396,7 +444,7 @@ module pst_l1_slots (
           l1_drain_slot[p*SLOT_W+:SLOT_W] = s[SLOT_W-1:0];
         end
       end
-      if (l1_direct[p]) l1_drain[p] = 1'b0;
+      if (l1_direct[p] || fill_kill) l1_drain[p] = 1'b0;
     end
     l1_park_s2 = s2_hit & ~s2_kill & l1_direct;
     l1_rsp_hit_s2 = s2_hit & ~s2_kill & ~l1_direct;
@@ -412,14 +460,21 @@ module pst_l1_slots (
     /* verilator lint_on UNUSEDSIGNAL */
     if (!rst_n) begin
       for (s = 0; s < NSL; s = s + 1) l1_sl_state_q[s] <= SL_FREE;
-      l1_sl_own_q <= {NSL{1'b0}};
+      l1_sl_own_q  <= {NSL{1'b0}};
+      l1_sl_mark_q <= {NSL{1'b0}};
     end else begin
+      l1_sl_mark_q <= l1_sl_mark_q | sl_match;
       for (p = 0; p < NP; p = p + 1) begin
         for (s = 0; s < SLOTS; s = s + 1) begin
           k = p * SLOTS + s;
+          // Free a sent slot, or replay it and the answers parked with it
+          // when the fill is killed
+          if (l1_sl_state_q[k] == SL_SENT) l1_sl_state_q[k] <= fill_kill ? SL_REPLAY : SL_FREE;
+          if (fill_kill && l1_fill_answer_q[k] && (l1_sl_state_q[k] == SL_ANSWER))
+            l1_sl_state_q[k] <= SL_REPLAY;
           if (l1_fill_answer[k]) begin
             if (l1_direct[p] && (l1_direct_slot[p*SLOT_W+:SLOT_W] == s[SLOT_W-1:0]))
-              l1_sl_state_q[k] <= SL_FREE;
+              l1_sl_state_q[k] <= SL_SENT;
             else l1_sl_state_q[k] <= SL_ANSWER;
           end
           if (l1_fill_replay[k]) begin
@@ -433,6 +488,7 @@ module pst_l1_slots (
         end
         k = p * SLOTS + {{(32 - SLOT_W) {1'b0}}, l1_new_slot_s2[p*SLOT_W+:SLOT_W]};
         if (s2_valid[p] && !s2_replay[p]) l1_sl_own_q[k] <= 1'b0;
+        if (s2_valid[p]) l1_sl_mark_q[k] <= l1_s2_mark[p];
         if (s2_to_wait[p]) l1_sl_state_q[k] <= SL_WAIT;
         else if (s2_to_replay[p]) l1_sl_state_q[k] <= SL_REPLAY;
         else if (s2_hit[p] && s2_kill[p]) l1_sl_state_q[k] <= SL_REPLAY;
@@ -500,8 +556,15 @@ module pst_l1_slots (
 
   // Register the responses
   always @(posedge clk or negedge rst_n) begin : b_rsp_ctrl
-    if (!rst_n) l1_rsp_valid_q <= {NP{1'b0}};
-    else l1_rsp_valid_q <= l1_rsp_hit_s2 | l1_direct | l1_drain;
+    if (!rst_n) begin
+      l1_rsp_valid_q <= {NP{1'b0}};
+      l1_rsp_fill_q <= {NP{1'b0}};
+      l1_fill_answer_q <= {NSL{1'b0}};
+    end else begin
+      l1_rsp_valid_q <= l1_rsp_hit_s2 | l1_direct | l1_drain;
+      l1_rsp_fill_q <= l1_direct;
+      l1_fill_answer_q <= l1_fill_answer;
+    end
   end
 
   always @(posedge clk) begin : b_rsp_data
@@ -530,12 +593,13 @@ module pst_l1_slots (
   end
 
   // Drive the response ports
+  // A fill answer is withheld in its response cycle when the fill is killed.
   genvar gp;
   generate
     for (gp = 0; gp < NP; gp = gp + 1) begin : g_rsp
       wire [ANS_W-1:0] ans = l1_rsp_ans_q[gp*ANS_W+:ANS_W];
       wire is_ok = (ans[A_STATUS_LSB+:STATUS_W] == STATUS_OK);
-      assign lk_rsp_valid[gp] = l1_rsp_valid_q[gp];
+      assign lk_rsp_valid[gp] = l1_rsp_valid_q[gp] && !(l1_rsp_fill_q[gp] && fill_kill);
       assign lk_rsp_id[gp*LK_ID_W+:LK_ID_W] = l1_rsp_id_q[gp*LK_ID_W+:LK_ID_W];
       assign lk_rsp_status[gp*STATUS_W+:STATUS_W] = ans[A_STATUS_LSB+:STATUS_W];
       assign lk_rsp_pa[gp*PA_W+:PA_W] = is_ok ? ans[A_ADDR_LSB+:PA_W] : {PA_W{1'b0}};

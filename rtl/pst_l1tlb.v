@@ -160,6 +160,7 @@ module pst_l1tlb (
   reg [NP*ACC_W-1:0] l1_acc_s1;
   reg [NP-1:0] l1_user_s1;
   reg [NP-1:0] l1_own_s1;
+  reg [NP-1:0] l1_mark_s1;
   reg [NP*CTX_W-1:0] l1_ctx_s1;
   reg [NP*PN_W-1:0] l1_vpn_s1;
   reg [NP*KEY_W-1:0] l1_key_s1;
@@ -191,6 +192,16 @@ module pst_l1tlb (
   wire [NP-1:0] l1_rp_user;
   wire [NP*CTX_W-1:0] l1_rp_ctx;
   wire [NP-1:0] l1_rp_own;
+  wire [NP-1:0] l1_rp_mark;
+  wire [NP-1:0] l1_s2_mark;
+  wire [MQ_N-1:0] l1_mq_mark;
+  wire l1_fill_mark;
+  wire [MQ_N*KEY_W-1:0] l1_mq_keys;
+  // Only the mode, VMID and tag ID of the outgoing context are compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CTX_W-1:0] l1_out_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NP*8*CTX_W-1:0] l1_sl_ctx;
   wire [NP-1:0] l1_ans_pend;
   wire [NP-1:0] l1_slot_notice;
   wire [NP-1:0] l1_slot_room;
@@ -213,12 +224,25 @@ module pst_l1tlb (
   // Fill decisions
   reg l1_fill_act;
   reg l1_fill_ok;
+  reg l1_fill_epoch_ok;
   reg l1_fill_accept;
   reg l1_fill_drop;
   reg l1_fill_frees;
   reg [TAG_W-1:0] l1_fill_tag;
   reg [DATA_W-1:0] l1_fill_data;
   reg [NP-1:0] l1_notice_block;
+  reg l1_fill_kill_q;
+
+  // Descriptor of the last cycle, for the slot marks
+  reg l1_mk_valid_q;
+  reg [INVD_W-1:0] l1_mk_desc_q;
+
+  // Mark compares
+  reg [NP*8-1:0] l1_sl_match;
+  reg [NP-1:0] l1_s2_match;
+  reg [MQ_N-1:0] l1_mq_match;
+  reg [NP-1:0] l1_alloc_match;
+  reg l1_out_match;
 
   wire [EPOCH_W-1:0] fill_epoch = fill_rec[RREC_EPOCH_LSB+:EPOCH_W];
   wire [STATUS_W-1:0] fill_status = fill_rec[RREC_STATUS_LSB+:STATUS_W];
@@ -257,7 +281,8 @@ module pst_l1tlb (
       .inv_desc(sdn_bc_desc),
       .fill_we(l1_fill_accept),
       .fill_tag(l1_fill_tag),
-      .fill_data(l1_fill_data)
+      .fill_data(l1_fill_data),
+      .fill_undo(l1_fill_kill_q)
   );
 
   // Miss queue
@@ -270,15 +295,25 @@ module pst_l1tlb (
       .s1_key(l1_key_s1),
       .s1_acc(l1_acc_s1),
       .s1_user(l1_user_s1),
+      .s1_mark(l1_mark_s1),
       .s1_match(l1_mqvec_s1),
       .s1_same(l1_mqsame_s1),
       .busy(l1_mq_busy),
+      .mark(l1_mq_mark),
       .free_any(l1_mq_free_any),
       .alloc_valid(l1_alloc_s2),
       .alloc_idx(l1_alloc_idx_s2),
       .alloc_key(l1_key_s2),
       .alloc_acc(l1_acc_s2),
       .alloc_user(l1_user_s2),
+      .wait_valid(l1_to_wait_s2),
+      .wait_idx(l1_wait_idx_s2),
+      .wait_mark(l1_s2_mark),
+      .keys(l1_mq_keys),
+      .out_ctx(l1_out_ctx),
+      .ent_match(l1_mq_match),
+      .alloc_match(l1_alloc_match),
+      .out_match(l1_out_match),
       .sel_idx(notice_mqid),
       .sel_key(l1_sel_key),
       .sel_acc(l1_sel_acc),
@@ -287,6 +322,7 @@ module pst_l1tlb (
       .done_valid(l1_fill_act),
       .done_idx(l1_fk_idx_q),
       .done_resend(l1_fill_drop),
+      .done_mark(l1_fill_mark),
       .mreq_valid(mreq_valid),
       .mreq_ready(mreq_ready),
       .mreq(mreq)
@@ -305,6 +341,10 @@ module pst_l1tlb (
       .fill_idx(l1_fk_idx_q),
       .fill_acc(l1_fk_acc_q),
       .fill_user(l1_fk_user_q),
+      .fill_kill(l1_fill_kill_q),
+      .sl_ctx(l1_sl_ctx),
+      .sl_match(l1_sl_match),
+      .s2_match(l1_s2_match),
       .mq_free_any(l1_mq_free_any),
       .rp_count(l1_rp_count),
       .rp_sel(l1_rp_sel),
@@ -314,6 +354,7 @@ module pst_l1tlb (
       .rp_user(l1_rp_user),
       .rp_ctx(l1_rp_ctx),
       .rp_own(l1_rp_own),
+      .rp_mark(l1_rp_mark),
       .ans_pend(l1_ans_pend),
       .notice_wait(l1_slot_notice),
       .room(l1_slot_room),
@@ -330,6 +371,7 @@ module pst_l1tlb (
       .s2_to_wait(l1_to_wait_s2),
       .s2_to_replay(l1_to_replay_s2),
       .s2_wait_idx(l1_wait_idx_s2),
+      .s2_mark(l1_s2_mark),
       .lk_rsp_valid(lk_rsp_valid),
       .lk_rsp_id(lk_rsp_id),
       .lk_rsp_status(lk_rsp_status),
@@ -353,12 +395,15 @@ module pst_l1tlb (
   end
 
   // Fill checks
-  // A translation that the epoch rule or a descriptor arriving in the same
-  // cycle rejects is not written, and its entry sends the request again.
+  // A translation is written only when the epoch rule passes, the result is
+  // not answer-only and its entry is unmarked. One that fails the epoch rule
+  // is asked again by its entry, which keeps its mark. A descriptor in the
+  // fill cycle is judged against the fill in the next cycle, so it stays off
+  // the answer path (see b_fill_kill).
   always @* begin : b_fill_check
     l1_fill_act = fill_valid && l1_fk_valid_q && (fill_mqid == l1_fk_idx_q) && l1_fk_wait_q;
     l1_fill_ok = (fill_status == STATUS_OK);
-    l1_fill_accept = l1_fill_act && l1_fill_ok && pst_epoch_accept(
+    l1_fill_epoch_ok = pst_epoch_accept(
       fill_epoch,
       l1_epoch_q,
       l1_last_single_q,
@@ -370,16 +415,10 @@ module pst_l1tlb (
         fill_global,
         fk_vpn,
         fill_gsize)
-    ) && !(sdn_bc_valid && pst_inv_covers_tlb(
-      sdn_bc_desc,
-      fk_ctx[CTX_MODE_LSB+:MODE_W],
-      fk_ctx[CTX_VMID_LSB+:VMID_W],
-      fk_ctx[CTX_TAGID_LSB+:TAGID_W],
-      fill_global,
-      fk_vpn,
-      fill_gsize
-    ));
-    l1_fill_drop = l1_fill_act && l1_fill_ok && !l1_fill_accept;
+    );
+    l1_fill_accept = l1_fill_act && l1_fill_ok && l1_fill_epoch_ok && !fill_rec[RREC_AO_LSB] &&
+        !l1_fill_mark;
+    l1_fill_drop = l1_fill_act && l1_fill_ok && !l1_fill_epoch_ok;
     l1_fill_frees = l1_fill_act && !l1_fill_drop;
 
     l1_fill_tag = {TAG_W{1'b0}};
@@ -397,6 +436,90 @@ module pst_l1tlb (
     l1_fill_data[D_MT_LSB+:MT_W] = fill_rec[RREC_MT_LSB+:MT_W];
     l1_fill_data[D_DIRTY] = fill_rec[RREC_DIRTY_LSB];
 
+  end
+
+  // Judge the fill against a descriptor of its own cycle
+  // The verdict is registered and applied in the next cycle: the array
+  // removes the entry and the slots take back the fill's answers, so the
+  // waiters replay and ask again. Neither the entry nor an answer from it is
+  // ever seen, so inv_ack still follows bc_last by one cycle. A descriptor
+  // that marks the fill's context kills it too, because its entry is marked
+  // only from the next cycle.
+  always @(posedge clk or negedge rst_n) begin : b_fill_kill
+    if (!rst_n) l1_fill_kill_q <= 1'b0;
+    else
+      l1_fill_kill_q <= l1_fill_accept && sdn_bc_valid && (pst_inv_covers_tlb(
+          sdn_bc_desc,
+          fk_ctx[CTX_MODE_LSB+:MODE_W],
+          fk_ctx[CTX_VMID_LSB+:VMID_W],
+          fk_ctx[CTX_TAGID_LSB+:TAGID_W],
+          fill_global,
+          fk_vpn,
+          fill_gsize
+      ) || pst_inv_marks(
+          sdn_bc_desc,
+          fk_ctx[CTX_MODE_LSB+:MODE_W],
+          fk_ctx[CTX_VMID_LSB+:VMID_W],
+          fk_ctx[CTX_TAGID_LSB+:TAGID_W]
+      ));
+  end
+
+  // Register the descriptor for the slot compare
+  always @(posedge clk or negedge rst_n) begin : b_mk_desc
+    if (!rst_n) begin
+      l1_mk_valid_q <= 1'b0;
+      l1_mk_desc_q  <= {INVD_W{1'b0}};
+    end else begin
+      l1_mk_valid_q <= sdn_bc_valid;
+      l1_mk_desc_q  <= sdn_bc_desc;
+    end
+  end
+
+  // Compare descriptors for the answer-only mark
+  // The slots and stage 2 compare last cycle's descriptor, which keeps the
+  // compare off the hit path. The miss queue compares the descriptor of the
+  // current cycle with its entries, the entries being allocated and the
+  // request on mreq.
+  always @* begin : b_mark_match
+    integer s;
+    integer p;
+    integer i;
+    for (s = 0; s < NP * 8; s = s + 1) begin
+      l1_sl_match[s] = l1_mk_valid_q && pst_inv_marks(
+        l1_mk_desc_q,
+        l1_sl_ctx[s*CTX_W+CTX_MODE_LSB+:MODE_W],
+        l1_sl_ctx[s*CTX_W+CTX_VMID_LSB+:VMID_W],
+        l1_sl_ctx[s*CTX_W+CTX_TAGID_LSB+:TAGID_W]
+      );
+    end
+    for (p = 0; p < NP; p = p + 1) begin
+      l1_s2_match[p] = l1_mk_valid_q && pst_inv_marks(
+        l1_mk_desc_q,
+        l1_ctx_s2[p*CTX_W+CTX_MODE_LSB+:MODE_W],
+        l1_ctx_s2[p*CTX_W+CTX_VMID_LSB+:VMID_W],
+        l1_ctx_s2[p*CTX_W+CTX_TAGID_LSB+:TAGID_W]
+      );
+      l1_alloc_match[p] = sdn_bc_valid && pst_inv_marks(
+        sdn_bc_desc,
+        l1_ctx_s2[p*CTX_W+CTX_MODE_LSB+:MODE_W],
+        l1_ctx_s2[p*CTX_W+CTX_VMID_LSB+:VMID_W],
+        l1_ctx_s2[p*CTX_W+CTX_TAGID_LSB+:TAGID_W]
+      );
+    end
+    for (i = 0; i < MQ_N; i = i + 1) begin
+      l1_mq_match[i] = sdn_bc_valid && pst_inv_marks(
+        sdn_bc_desc,
+        l1_mq_keys[i*KEY_W+PN_W+CTX_MODE_LSB+:MODE_W],
+        l1_mq_keys[i*KEY_W+PN_W+CTX_VMID_LSB+:VMID_W],
+        l1_mq_keys[i*KEY_W+PN_W+CTX_TAGID_LSB+:TAGID_W]
+      );
+    end
+    l1_out_match = sdn_bc_valid && pst_inv_marks(
+      sdn_bc_desc,
+      l1_out_ctx[CTX_MODE_LSB+:MODE_W],
+      l1_out_ctx[CTX_VMID_LSB+:VMID_W],
+      l1_out_ctx[CTX_TAGID_LSB+:TAGID_W]
+    );
   end
 
   // Stage 1, the acceptance cycle
@@ -440,6 +563,7 @@ module pst_l1tlb (
         l1_user_s1[p] = l1_rp_user[p];
         l1_ctx_s1[p*CTX_W+:CTX_W] = l1_rp_ctx[p*CTX_W+:CTX_W];
         l1_own_s1[p] = l1_rp_own[p];
+        l1_mark_s1[p] = l1_rp_mark[p];
       end else begin
         l1_valid_s1[p] = lk_req_valid[p] && l1_ready[p];
         l1_id_s1[p*LK_ID_W+:LK_ID_W] = lk_req_id[p*LK_ID_W+:LK_ID_W];
@@ -448,6 +572,7 @@ module pst_l1tlb (
         l1_user_s1[p] = lk_req_user[p];
         l1_ctx_s1[p*CTX_W+:CTX_W] = csr_ctx;
         l1_own_s1[p] = 1'b0;
+        l1_mark_s1[p] = 1'b0;
       end
       l1_vpn_s1[p*PN_W+:PN_W]   = l1_va_s1[p*VA_W+PAGE_SHIFT+:PN_W];
       l1_key_s1[p*KEY_W+:KEY_W] = {l1_ctx_s1[p*CTX_W+:CTX_W], l1_vpn_s1[p*PN_W+:PN_W]};
@@ -515,7 +640,7 @@ module pst_l1tlb (
       // A request that already failed against a fill of another access
       // type or privilege joins only an entry of its own, so it needs at
       // most one more L2 request. It may then share a page with another
-      // entry.
+      // entry. An unmarked request never joins a marked entry.
       l1_tgt_found = 1'b0;
       l1_tgt_new = 1'b0;
       l1_tgt = {MQ_ID_W{1'b0}};
@@ -526,11 +651,13 @@ module pst_l1tlb (
         end
       end
       for (q = 0; q < NP; q = q + 1) begin
-        if (!l1_own_s2[p] && l1_prev_s2[p*NP+q] && l1_fwd_valid_q[q]) begin
+        if (!l1_own_s2[p] && l1_prev_s2[p*NP+q] && l1_fwd_valid_q[q] &&
+            (l1_s2_mark[p] || !l1_mq_mark[l1_fwd_idx_q[q*MQ_ID_W+:MQ_ID_W]])) begin
           l1_tgt_found = 1'b1;
           l1_tgt = l1_fwd_idx_q[q*MQ_ID_W+:MQ_ID_W];
         end
-        if (!l1_own_s2[p] && (q < p) && l1_peer_s2[p*NP+q] && l1_alloc_s2[q]) begin
+        if (!l1_own_s2[p] && (q < p) && l1_peer_s2[p*NP+q] && l1_alloc_s2[q] &&
+            (l1_s2_mark[p] || !l1_s2_mark[q])) begin
           l1_tgt_found = 1'b1;
           l1_tgt_new = 1'b1;
           l1_tgt = l1_alloc_idx_s2[q*MQ_ID_W+:MQ_ID_W];

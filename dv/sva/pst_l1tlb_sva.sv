@@ -9,7 +9,8 @@
 
 module pst_l1tlb_sva #(
     parameter NUM_PORTS = 1,
-    parameter MREQ_W = 147,
+    parameter MREQ_W = 148,
+    parameter MARK_LSB = 147,
     parameter ANSWER_BOUND = 0,
     parameter RAS_NUM_W = 8
 ) (
@@ -28,6 +29,10 @@ module pst_l1tlb_sva #(
     input fill_valid,
     input [2:0] fill_mqid,
     input fill_entry_wait,
+    input fill_we,
+    input fill_ao,
+    input [2:0] fill_idx,
+    input [7:0] mq_mark,
     input sdn_bc_valid,
     input sdn_bc_last,
     input inv_ack,
@@ -101,14 +106,19 @@ module pst_l1tlb_sva #(
   else $error("pst_l1tlb_sva: valid output high in reset");
 
   // Miss request handshake
+  // The mark may rise while the request waits, and never falls.
+  wire [MREQ_W-1:0] mreq_fixed = mreq & ~({{(MREQ_W - 1) {1'b0}}, 1'b1} << MARK_LSB);
+
   a_mreq_hold :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       mreq_valid && !mreq_ready
   ) && $past(
       rst_n
-  ) |-> mreq_valid && mreq == $past(
-      mreq
-  ))
+  ) |-> mreq_valid && mreq_fixed == $past(
+      mreq_fixed
+  ) && (mreq[MARK_LSB] || !$past(
+      mreq[MARK_LSB]
+  )))
   else $error("pst_l1tlb_sva: miss request changed before acceptance");
 
   // Notice and fill pairing
@@ -171,6 +181,23 @@ module pst_l1tlb_sva #(
       end
     end
   end
+
+  // A marked entry sends a marked request
+  a_mreq_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) mreq_valid && mq_mark[mreq[2:0]] |->
+      mreq[MARK_LSB])
+  else $error("pst_l1tlb_sva: marked miss-queue entry %0d sent an unmarked request", mreq[2:0]);
+
+  // No array write from a marked entry or an answer-only fill
+  a_l1_no_marked_write :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_we |-> !fill_ao && !mq_mark[fill_idx])
+  else
+    $error(
+        "pst_l1tlb_sva: array written from miss-queue entry %0d with mark %0d and answer-only flag %0d",
+        fill_idx,
+        mq_mark[fill_idx],
+        fill_ao
+    );
 
 endmodule
 
@@ -276,6 +303,7 @@ endmodule
 bind pst_l1tlb pst_l1tlb_sva #(
     .NUM_PORTS(NUM_PORTS),
     .MREQ_W(MREQ_W),
+    .MARK_LSB(MREQ_MARK_LSB),
     .ANSWER_BOUND(`PST_L1_ANSWER_BOUND),
     .RAS_NUM_W(RAS_NUM_W)
 ) u_l1tlb_sva (
@@ -294,6 +322,10 @@ bind pst_l1tlb pst_l1tlb_sva #(
     .fill_valid(fill_valid),
     .fill_mqid(fill_mqid),
     .fill_entry_wait(l1_fk_wait_q),
+    .fill_we(u_array.fill_we),
+    .fill_ao(fill_rec[RREC_AO_LSB]),
+    .fill_idx(l1_fk_idx_q),
+    .mq_mark(u_missq.mq_mark_q),
     .sdn_bc_valid(sdn_bc_valid),
     .sdn_bc_last(sdn_bc_last),
     .inv_ack(inv_ack),

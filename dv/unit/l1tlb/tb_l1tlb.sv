@@ -312,6 +312,22 @@ module tb_l1tlb;
     endcase
   endfunction
 
+  // Contexts that a descriptor retires, from the type table
+  function automatic bit marks_ref(bit [INVD_W-1:0] d, bit [CTX_W-1:0] c);
+    bit guest;
+    bit veq;
+    bit teq;
+    guest = (c[CTX_MODE_LSB+:MODE_W] == MODE_NESTED) || (c[CTX_MODE_LSB+:MODE_W] == MODE_S2OFF);
+    veq   = (d[INVD_VMID_LSB+:VMID_W] == c[CTX_VMID_LSB+:VMID_W]);
+    teq   = (d[INVD_TAGID_LSB+:TAGID_W] == c[CTX_TAGID_LSB+:TAGID_W]);
+    case (d[INVD_TYPE_LSB+:INV_TYPE_W])
+      INV_GUEST_PCID: return guest && veq && teq;
+      INV_GUEST_GLOBAL, INV_GUEST_ALL, INV_S2_VMID: return guest && veq;
+      INV_HOST_ASID: return (c[CTX_MODE_LSB+:MODE_W] == MODE_HOST) && teq;
+      default: return 0;
+    endcase
+  endfunction
+
   // Contexts and addresses
 
   bit [CTX_W-1:0] ctx_pool[NCTX];
@@ -414,6 +430,28 @@ module tb_l1tlb;
   // Fills held back by a directed test, released one notice at a time
   bit hold_fills = 0;
   int release_count = 0;
+  // Answer-only flag of model results: the request's mark, plus a few at random
+  bit model_ao_off = 0;
+  int ao_count = 0;
+  int marked_mreq_count = 0;
+  // Descriptor timed against the next accepted miss request
+  bit send_bc_arm = 0;
+  int send_bc_off = 0;
+  // Reference of the mark: descriptors that retire a context, and the
+  // earliest acceptance among the lookups of each miss-queue entry
+  int mark_desc_cyc[$];
+  bit [INVD_W-1:0] mark_desc[$];
+  int entry_acc[8];
+  int mark_checks = 0;
+  bit [35:0] write_vpn[$];
+  int write_cyc[$];
+  bit write_pending = 0;
+  bit write_must_die = 0;
+  string write_what;
+  // Descriptor timed against the next released fill, offset from the fill cycle
+  bit fill_bc_arm = 0;
+  int fill_bc_off = 0;
+  int kill_count = 0;
   bit [MREQ_W-1:0] mreq_log[$];
   int mreq_log_cyc[$];
 
@@ -463,6 +501,7 @@ module tb_l1tlb;
   int cov_notice_block = 0;
   int cov_peer_join = 0;
   int cov_park = 0;
+  int cov_mark_join = 0;
   int cov_direct = 0;
   bit direct_due[NP];
   bit [15:0] direct_ids[NP];
@@ -630,6 +669,11 @@ module tb_l1tlb;
     it.mqid = mqid;
     it.epoch = epoch;
     it.rec[RREC_EPOCH_LSB+:EPOCH_W] = epoch;
+    if (m[MREQ_MARK_LSB]) marked_mreq_count++;
+    if (!model_ao_off && (m[MREQ_MARK_LSB] || (!fixed_latency && $urandom_range(99) < 2))) begin
+      it.rec[RREC_AO_LSB] = 1'b1;
+      ao_count++;
+    end
     if (!fixed_latency && $urandom_range(99) < 3) begin
       it.rec[RREC_STATUS_LSB+:STATUS_W] = STATUS_ERROR;
       it.rec[RREC_FCAUSE_LSB+:CAUSE_W] = CAUSE_BUS_ERROR;
@@ -760,16 +804,68 @@ module tb_l1tlb;
           fail("error event with the wrong core");
       end
       if (dut.l1_fill_drop) drop_count++;
+      if (dut.l1_fill_kill_q) kill_count++;
+
+      // A write must not come from a request that a retiring descriptor met,
+      // except one of the fill cycle itself, which must kill it
+      if (write_pending && write_must_die && !dut.l1_fill_kill_q)
+        fail($sformatf("fill written and kept after %s", write_what));
+      write_pending = 0;
+      if (dut.u_array.fill_we) begin
+        bit [CTX_W-1:0] wc;
+        write_vpn.push_back(dut.l1_fk_key_q[0+:PN_W]);
+        write_cyc.push_back(cyc);
+        wc = dut.l1_fk_key_q[PN_W+:CTX_W];
+        mark_checks++;
+        write_pending  = 1;
+        write_must_die = 0;
+        foreach (mark_desc[i]) begin
+          if (mark_desc_cyc[i] >= entry_acc[dut.l1_fk_idx_q] && marks_ref(mark_desc[i], wc)) begin
+            if (mark_desc_cyc[i] < cyc)
+              fail($sformatf(
+                   "fill of miss-queue entry %0d written after a retiring descriptor at cycle %0d",
+                   dut.l1_fk_idx_q,
+                   mark_desc_cyc[i]
+                   ));
+            else begin
+              write_must_die = 1;
+              write_what = "a retiring descriptor of its own cycle";
+            end
+          end
+        end
+      end
+      if (sdn_bc_valid) begin
+        mark_desc.push_back(sdn_bc_desc);
+        mark_desc_cyc.push_back(cyc);
+        if (mark_desc.size() > 512) begin
+          void'(mark_desc.pop_front());
+          void'(mark_desc_cyc.pop_front());
+        end
+      end
+      for (int p = 0; p < NP; p++) begin
+        if (dut.l1_to_wait_s2[p]) begin
+          int k;
+          int idx;
+          k   = p * 16 + dut.l1_id_s2[p*LK_ID_W+:LK_ID_W];
+          idx = dut.l1_wait_idx_s2[p*MQ_ID_W+:MQ_ID_W];
+          if (dut.l1_alloc_s2[p]) entry_acc[idx] = open_cyc[k];
+          else if (open_cyc[k] < entry_acc[idx]) entry_acc[idx] = open_cyc[k];
+        end
+      end
       if (dut.l1_rp_sel != 0) cov_replay++;
       if (dut.u_slots.l1_drain != 0) cov_drain++;
       if (dut.u_slots.l1_fill_replay != 0) cov_fill_replay++;
       if (dut.l1_notice_block != 0) cov_notice_block++;
       if (NP > 1 && dut.l1_peer_s2 != 0 && dut.l1_valid_s2 == {NP{1'b1}}) cov_peer_join++;
       if (dut.u_slots.l1_park_s2 != 0) cov_park++;
+      for (int p = 0; p < NP; p++)
+      if (dut.l1_to_wait_s2[p] && !dut.l1_alloc_s2[p] && dut.l1_s2_mark[p] &&
+            !dut.l1_mq_mark[dut.l1_wait_idx_s2[p*MQ_ID_W+:MQ_ID_W]])
+        cov_mark_join++;
 
       // The first answer of a fill leaves in the next cycle on its port
       for (int p = 0; p < NP; p++) begin
-        if (direct_due[p]) begin
+        if (direct_due[p] && !dut.l1_fill_kill_q) begin
           cov_direct++;
           if (!lk_rsp_valid[p] || !direct_ids[p][lk_rsp_id[p*LK_ID_W+:LK_ID_W]])
             fail($sformatf("port %0d: fill answer not sent in the cycle after the fill", p));
@@ -943,6 +1039,11 @@ module tb_l1tlb;
           if (hold_fills) release_count--;
           notice_valid = 1;
           notice_mqid  = inflight[i].mqid;
+          if (fill_bc_arm) begin
+            force_pending = 1;
+            force_cyc = cyc + 1 + fill_bc_off;
+            fill_bc_arm = 0;
+          end
           if (!fixed_latency && $urandom_range(99) < 5) begin
             inflight[i].due = cyc + 1 + $urandom_range(6);
           end else begin
@@ -955,6 +1056,12 @@ module tb_l1tlb;
       end
       mreq_ready = fixed_latency ?
           (cyc % ready_period == 0) : ($urandom_range(99) < mreq_ready_pct);
+      if (send_bc_arm && mreq_valid && fixed_latency &&
+          ((send_bc_off < 0) ? ((cyc + 1) % ready_period == 0) : mreq_ready)) begin
+        force_pending = 1;
+        force_cyc = cyc + ((send_bc_off < 0) ? 0 : send_bc_off);
+        send_bc_arm = 0;
+      end
 
       // Context switches
       if (run_random) begin
@@ -1983,6 +2090,335 @@ module tb_l1tlb;
     end
   endtask
 
+  // One held fill with a descriptor timed against it
+  // Off is the descriptor's cycle from the fill cycle. Two waiters sit on
+  // port 0 (one answered directly, one parked) and one on the last port, and
+  // a stream of lookups to the page runs on the last port across the fill,
+  // so check_rsp sees every answer around the acknowledgment.
+  task automatic fill_desc_case(int off, bit hit_page, int salt);
+    bit [CTX_W-1:0] c;
+    bit [47:0] va;
+    int waiters[$];
+    int stream[$];
+    int sent;
+    int kills;
+    int drops;
+    int t0;
+    int rel_cyc;
+    int fill_cyc;
+    int first_ans;
+    int asked;
+    string mk;
+    c = ctx_pool[2];
+    csr_ctx = c;
+    va = find_page(c, 2, salt);
+    mk = $sformatf("%0h|%0h", c, va[47:12]);
+    $display("fill_desc: %s descriptor %0d cycles after the fill",
+             hit_page ? "covering" : "non-covering", off);
+
+    // Park three waiters on one held miss
+    hold_fills = 1;
+    release_count = 0;
+    sent = mreq_count;
+    waiters.push_back(push_req(0, va, ACC_LOAD, 0));
+    waiters.push_back(push_req(0, va + 48'h40, ACC_LOAD, 0));
+    waiters.push_back(push_req(NP - 1, va + 48'h80, ACC_LOAD, 0));
+    t0 = cyc;
+    while (mreq_count < sent + 1 || pend_v[0] || pend_v[NP-1] || dq[0].size() > 0 ||
+           dq[NP-1].size() > 0) begin
+      @(posedge clk);
+      if (cyc - t0 > 200) begin
+        fail("waiters not parked");
+        hold_fills = 0;
+        return;
+      end
+    end
+    repeat (4) @(posedge clk);
+
+    // Release the fill with the descriptor armed
+    force_desc = 0;
+    force_desc[INVD_TYPE_LSB+:INV_TYPE_W] = INV_GUEST_VA;
+    force_desc[INVD_PAGE_LSB+:PN_W] = hit_page ? va[47:12] : va[47:12] ^ 36'h040000;
+    force_desc[INVD_TAGID_LSB+:TAGID_W] = c[CTX_TAGID_LSB+:TAGID_W];
+    force_desc[INVD_VMID_LSB+:VMID_W] = c[CTX_VMID_LSB+:VMID_W];
+    kills = kill_count;
+    drops = drop_count;
+    fill_bc_off = off;
+    fill_bc_arm = 1;
+    rel_cyc = cyc;
+    release_count = 1;
+    hold_fills = 0;
+    for (int i = 0; i < 12; i++) stream.push_back(push_req(NP - 1, va + 48'(8 * i), ACC_LOAD, 0));
+    while (last_fill_cyc < rel_cyc) @(posedge clk);
+    fill_cyc = last_fill_cyc;
+
+    // Collect the answers
+    foreach (waiters[i]) wait_tag(waiters[i], 400);
+    foreach (stream[i]) wait_tag(stream[i], 400);
+    drain(400);
+    first_ans = 1 << 30;
+    foreach (waiters[i])
+      if (res_rsp.exists(waiters[i]) && res_acc_cyc[waiters[i]] + res_lat[waiters[i]] < first_ans)
+        first_ans = res_acc_cyc[waiters[i]] + res_lat[waiters[i]];
+    asked = mreq_key_count.exists(mk) ? mreq_key_count[mk] : 0;
+    $display(
+        "  fill at cycle %0d, first waiter answered at %0d, %0d miss requests, %0d kills, %0d drops",
+        fill_cyc, first_ans, asked, kill_count - kills, drop_count - drops);
+
+    // A covering descriptor in the fill cycle kills the fill, one cycle
+    // earlier drops it by epoch, and either way the page is asked again
+    if (hit_page && off <= 0) begin
+      if (first_ans <= fill_cyc + 1) fail("waiter answered from a fill its descriptor covers");
+      if (asked < 2) fail("page not asked again after a covered fill");
+      if (off == 0 && kill_count - kills != 1) fail("covered fill not killed");
+      if (off < 0 && drop_count - drops != 1) fail("fill after a covering batch not dropped");
+    end else begin
+      if (first_ans != fill_cyc + 1) fail("first waiter not answered in the cycle after the fill");
+      if (!hit_page && asked != 1)
+        fail($sformatf("%0d miss requests for a fill that stands", asked));
+      if (kill_count != kills) fail("fill killed by a later or non-covering descriptor");
+    end
+
+    // No entry of the page may hold the old translation now
+    if (hit_page) begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (dut.u_array.l1_vld_q[i] &&
+            dut.u_array.l1_tag_q[i][TAG_VPN_LSB+:PN_W] == va[47:12] &&
+            dut.u_array.l1_data_q[i][35:0] == attr_of(
+                page_of(c, va[47:12]), va[47:12], gen_of(page_of(c, va[47:12]).id) - 1
+            ).ppn)
+          fail($sformatf("entry %0d still holds the covered translation", i));
+      end
+    end
+  endtask
+
+  task automatic test_fill_desc();
+    fixed_latency = 1;
+    repeat (3) @(posedge clk);
+    fill_desc_case(0, 1, 60);
+    fill_desc_case(1, 1, 61);
+    fill_desc_case(0, 0, 62);
+    fill_desc_case(-1, 1, 63);
+    fill_desc_case(2, 1, 64);
+    if (kill_count != 1) fail($sformatf("%0d fill kills in the test, expected 1", kill_count));
+    fixed_latency = 0;
+  endtask
+
+  // Array writes of a page from a given cycle on
+  function automatic int writes_since(bit [47:0] va, int since);
+    int n;
+    n = 0;
+    foreach (write_vpn[i]) if (write_vpn[i] == va[47:12] && write_cyc[i] >= since) n++;
+    return n;
+  endfunction
+
+  // Miss requests of a page from a given cycle on, and how many were marked
+  function automatic int sends_since(bit [47:0] va, int since, output int marked);
+    int n;
+    n = 0;
+    marked = 0;
+    foreach (mreq_log[i]) begin
+      if (mreq_log[i][MREQ_VPN_LSB+:PN_W] == va[47:12] && mreq_log_cyc[i] >= since) begin
+        n++;
+        if (mreq_log[i][MREQ_MARK_LSB]) marked++;
+      end
+    end
+    return n;
+  endfunction
+
+  // Give the held results the current epoch, as a restarted walk would
+  task automatic renew_held();
+    foreach (inflight[i]) begin
+      inflight[i].epoch = epoch;
+      inflight[i].rec[RREC_EPOCH_LSB+:EPOCH_W] = epoch;
+    end
+  endtask
+
+  function automatic bit [INVD_W-1:0] s2_vmid_desc(bit [15:0] vmid);
+    bit [INVD_W-1:0] d;
+    d = 0;
+    d[INVD_TYPE_LSB+:INV_TYPE_W] = INV_S2_VMID;
+    d[INVD_VMID_LSB+:VMID_W] = vmid;
+    return d;
+  endfunction
+
+  task automatic wait_sent(int count, int limit, string what);
+    int t0;
+    t0 = cyc;
+    while (mreq_count < count || pend_v[0] || pend_v[NP-1] || dq[0].size() > 0 ||
+           dq[NP-1].size() > 0) begin
+      @(posedge clk);
+      if (cyc - t0 > limit) begin
+        fail($sformatf("%s: miss requests not sent", what));
+        return;
+      end
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Marks on pending slots, waiting or replaying, and on joined entries
+  // The model's results carry no answer-only flag here, and held results are
+  // given the current epoch, so only the L1's own marks keep them out.
+  task automatic test_mark_slots();
+    bit [CTX_W-1:0] c;
+    bit [47:0] va;
+    bit [47:0] pages[$];
+    bit [INVD_W-1:0] descs[$];
+    int tl;
+    int ts;
+    int tn;
+    int held[$];
+    int sent;
+    int t_desc;
+    int marked;
+    int n;
+    model_ao_off  = 1;
+    fixed_latency = 1;
+    if (NP < 2 || IS_ITLB != 0) begin
+      fail("the slot mark cases need a DTLB with two ports");
+      return;
+    end
+    repeat (3) @(posedge clk);
+
+    // A store joined to a load's miss replays after the load's clean fill
+    $display("mark_slots: store replaying after a load's clean-page fill");
+    c = ctx_pool[2];
+    csr_ctx = c;
+    va = find_page(c, 0, 70);
+    hold_fills = 1;
+    release_count = 0;
+    sent = mreq_count;
+    tl = push_req(0, va, ACC_LOAD, 0);
+    ts = push_req(1, va + 48'h8, ACC_STORE, 0);
+    wait_sent(sent + 1, 200, "load and store");
+    if (mreq_count != sent + 1) fail("store did not join the load's miss");
+    descs.delete();
+    descs.push_back(s2_vmid_desc(c[CTX_VMID_LSB+:VMID_W]));
+    send_batch(descs);
+    t_desc = cyc;
+    renew_held();
+
+    // A later load of the page takes an entry of its own
+    tn = push_req(0, va + 48'h10, ACC_LOAD, 0);
+    wait_sent(sent + 2, 200, "later load");
+    n = sends_since(va, t_desc, marked);
+    if (n != 1 || marked != 0)
+      fail($sformatf("later load sent %0d requests, %0d marked, expected 1 unmarked", n, marked));
+
+    // The first fill answers the load and is not written. The store fails
+    // its check, replays marked and, being of another class than the later
+    // entry, sends a marked request of its own. Only the later load's
+    // unmarked entry is written.
+    release_count = 1;
+    repeat (20) @(posedge clk);
+    if (!res_rsp.exists(tl)) fail("load not answered by its entry's fill");
+    hold_fills = 0;
+    wait_tag(ts, 600);
+    wait_tag(tn, 600);
+    drain(600);
+    n = sends_since(va, t_desc, marked);
+    $display("  %0d miss requests after the descriptor, %0d marked, %0d array writes", n, marked,
+             writes_since(va, t_desc));
+    if (n != 2 || marked != 1)
+      fail("expected one unmarked and one marked request after the descriptor");
+    if (writes_since(va, t_desc) != 1)
+      fail("expected exactly the later load's entry to be written");
+    if (!res_rsp.exists(ts) || res_rsp[ts].status != STATUS_OK) fail("store not translated");
+
+    // A lookup waiting for a free entry
+    $display("mark_slots: lookup waiting for a free miss-queue entry");
+    c = ctx_pool[3];
+    csr_ctx = c;
+    hold_fills = 1;
+    release_count = 0;
+    sent = mreq_count;
+    pages.delete();
+    for (int i = 0; i < 9; i++) pages.push_back(find_page(c, 2, 80 + i));
+    for (int i = 0; i < 8; i++) begin
+      held.push_back(push_req(i % 2, pages[i], ACC_LOAD, 0));
+      if (i % 2 == 1)
+        while (dq[0].size() > 0 || dq[1].size() > 0 || pend_v[0] || pend_v[1]) @(posedge clk);
+    end
+    wait_sent(sent + 8, 200, "eight misses");
+    held.push_back(push_req(1, pages[8], ACC_LOAD, 0));
+    while (pend_v[1] || dq[1].size() > 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    if (dut.l1_mq_busy != 8'hff || dut.l1_rp_count != 1)
+      fail($sformatf(
+           "miss queue %b with %0d replays, expected full with one", dut.l1_mq_busy, dut.l1_rp_count
+           ));
+    descs.delete();
+    descs.push_back(s2_vmid_desc(c[CTX_VMID_LSB+:VMID_W]));
+    send_batch(descs);
+    t_desc = cyc;
+    renew_held();
+    repeat (2) @(posedge clk);
+    if (dut.u_missq.mq_mark_q != 8'hff)
+      fail($sformatf("entry marks %b, expected all", dut.u_missq.mq_mark_q));
+    for (int k = 0; k < NP * 8; k++)
+      if (dut.u_slots.l1_sl_state_q[k] == 3 && !dut.u_slots.l1_sl_mark_q[k])
+        fail($sformatf("replaying slot %0d not marked", k));
+    hold_fills = 0;
+    foreach (held[i]) wait_tag(held[i], 800);
+    drain(800);
+    foreach (pages[i])
+      if (writes_since(pages[i], t_desc) != 0)
+        fail($sformatf("page %0d written from a marked request", i));
+    n = sends_since(pages[8], t_desc, marked);
+    $display("  waiting lookup sent %0d requests, %0d marked", n, marked);
+    if (n < 1 || marked != n) fail("waiting lookup sent an unmarked request");
+    model_ao_off  = 0;
+    fixed_latency = 0;
+  endtask
+
+  // A descriptor one cycle before, in and one cycle after a miss request's acceptance
+  task automatic test_mark_send();
+    bit [CTX_W-1:0] c;
+    bit [47:0] va;
+    int t0;
+    int t_start;
+    int n;
+    int marked;
+    int first_mark;
+    model_ao_off = 1;
+    fixed_latency = 1;
+    ready_period = 4;
+    c = ctx_pool[4];
+    csr_ctx = c;
+    repeat (3) @(posedge clk);
+    for (int off = -1; off <= 2; off++) begin
+      bit retire;
+      retire = (off <= 1);
+      va = find_page(c, 2, 92 + off);
+      force_desc = retire ? s2_vmid_desc(c[CTX_VMID_LSB+:VMID_W]) : s2_vmid_desc(16'h0033);
+      $display("mark_send: %s descriptor %0d cycles from the acceptance",
+               retire ? "retiring" : "unrelated", retire ? off : 0);
+      send_bc_off = retire ? off : 0;
+      send_bc_arm = 1;
+      t_start = cyc;
+      t0 = push_req(0, va, ACC_LOAD, 0);
+      wait_tag(t0, 400);
+      drain(400);
+      n = sends_since(va, t_start, marked);
+      first_mark = -1;
+      foreach (mreq_log[i])
+      if (first_mark < 0 && mreq_log[i][MREQ_VPN_LSB+:PN_W] == va[47:12] && mreq_log_cyc[i] >= t_start)
+        first_mark = mreq_log[i][MREQ_MARK_LSB];
+      $display("  %0d miss requests, first marked %0d, %0d marked, %0d array writes", n,
+               first_mark, marked, writes_since(va, t_start));
+      if (send_bc_arm) fail("descriptor not placed");
+      if (retire && off <= 0 && first_mark != 1) fail("request left unmarked");
+      if (retire && off == 1 && first_mark != 0) fail("request marked by a later descriptor");
+      if (retire && marked != n - ((off == 1) ? 1 : 0)) fail("resent request not marked");
+      if (retire && writes_since(va, t_start) != 0) fail("page written from a marked entry");
+      if (!retire && (marked != 0 || writes_since(va, t_start) != 1))
+        fail("unrelated descriptor marked the request or kept its fill out");
+    end
+    ready_period  = 1;
+    model_ao_off  = 0;
+    fixed_latency = 0;
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     else void'($urandom(seed));
@@ -2022,6 +2458,9 @@ module tb_l1tlb;
       "starve": test_starve();
       "classjoin": test_classjoin();
       "free_round": test_free_round();
+      "fill_desc": test_fill_desc();
+      "mark_slots": test_mark_slots();
+      "mark_send": test_mark_send();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -2030,6 +2469,9 @@ module tb_l1tlb;
     $display(
         "batches %0d acks %0d drops %0d old fills kept %0d flips %0d found %0d rewritten %0d events %0d",
         batches, acks, drop_count, single_old_accept, flips, flips_seen, flips_masked, ras_count);
+    $display(
+        "marked miss requests %0d answer-only fills %0d fill kills %0d writes checked %0d marked joins of unmarked entries %0d",
+        marked_mreq_count, ao_count, kill_count, mark_checks, cov_mark_join);
     $display("invalidation types: %0d %0d %0d %0d %0d %0d %0d %0d", inv_type_count[0],
              inv_type_count[1], inv_type_count[2], inv_type_count[3], inv_type_count[4],
              inv_type_count[5], inv_type_count[6], inv_type_count[7]);
