@@ -26,8 +26,10 @@ class pst_model;
   int            num_slices;
   int            num_waiters;
 
-  // Contexts that have walked, resets, and the time base
+  // Contexts that have walked with the last acceptance of each, resets,
+  // and the time base
   ctx_t          known_ctx       [$];
+  longint        known_last_ps   [$];
   longint        reset_ps        [$];
   longint        cycle_ps;
   longint        now_cycle;
@@ -51,6 +53,8 @@ class pst_model;
   bit            res_global;
   bit     [ 1:0] res_gsize;
   string         last_reason;
+  string         retired_how;
+  string         retired_text;
 
   function new(pst_mem m);
     mem = m;
@@ -68,15 +72,74 @@ class pst_model;
     num_waiters = 16;
   endfunction
 
+  function automatic string ctx_text(ctx_t c);
+    return $sformatf("mode %0d vmid %0d pcid %0d groot %h s2root %h", c.mode, c.vmid, c.pcid,
+                     c.groot, c.s2root);
+  endfunction
+
   function automatic bit same_ctx(ctx_t a, ctx_t b);
     return a.mode == b.mode && a.vmid == b.vmid && a.pcid == b.pcid && a.asid == b.asid &&
         a.groot == b.groot && a.hroot == b.hroot && a.s2root == b.s2root;
   endfunction
 
-  // Record a context that lookups use, once
-  function void note_ctx(ctx_t c);
-    foreach (known_ctx[i]) if (same_ctx(known_ctx[i], c)) return;
+  // Record a context that lookups use, once, with its latest acceptance
+  function void note_ctx(ctx_t c, longint time_ps = -1);
+    longint t = (time_ps >= 0) ? time_ps : $time;
+    foreach (known_ctx[i])
+    if (same_ctx(known_ctx[i], c)) begin
+      if (t > known_last_ps[i]) known_last_ps[i] = t;
+      return;
+    end
     known_ctx.push_back(c);
+    known_last_ps.push_back(t);
+  endfunction
+
+  // Same address space apart from the stage-2 root, which is in no tag
+  function automatic bit other_s2root(ctx_t a, ctx_t b);
+    return a.mode == MODE_NESTED && b.mode == MODE_NESTED && a.vmid == b.vmid &&
+        a.pcid == b.pcid && a.groot == b.groot && a.s2root != b.s2root;
+  endfunction
+
+  // Commands that make the outstanding lookups of a context answer-only
+  function automatic bit marks(inv_t inv, ctx_t ctx);
+    bit guest = (ctx.mode == MODE_NESTED) || (ctx.mode == MODE_S2OFF);
+    bit vm = (inv.vmid == ctx.vmid);
+    bit tag = (inv.tagid == ctx_tagid(ctx));
+    case (inv.kind)
+      INV_GUEST_PCID: return guest && vm && tag;
+      INV_GUEST_GLOBAL, INV_GUEST_ALL, INV_S2_VMID: return guest && vm;
+      INV_HOST_ASID: return ctx.mode == MODE_HOST && tag;
+      default: return 0;
+    endcase
+  endfunction
+
+  // A translation made under another context is gone for good once a command
+  // that covers it and marks that context has completed before the lookup,
+  // if no lookup of that context was accepted after the command. Lookups of
+  // it still outstanding at the command are answered but cache nothing, so
+  // none of them brings the translation back. A reset after the last lookup
+  // of the context does the same. Other commands restart the walks of those
+  // lookups, which may then write what they read from the current tables.
+  function bit retired(int k, lookup_t lk, output string how);
+    how = "";
+    foreach (reset_ps[i])
+    if (reset_ps[i] > known_last_ps[k] && reset_ps[i] < lk.accept_ps) begin
+      how = $sformatf("a reset at %0t", reset_ps[i]);
+      return 1;
+    end
+    foreach (invs[i])
+    if (invs[i].accept_ps >= known_last_ps[k] && invs[i].done_ps < lk.accept_ps &&
+        marks(
+          invs[i], known_ctx[k]
+      ) && covers_tlb(
+          invs[i], known_ctx[k], res_global, res_gsize, lk.va
+      )) begin
+      how = $sformatf("invalidation type %0d vmid %0d tag %0d accepted %0t done %0t",
+                      invs[i].kind, invs[i].vmid, invs[i].tagid, invs[i].accept_ps,
+                      invs[i].done_ps);
+      return 1;
+    end
+    return 0;
   endfunction
 
   // A reset clears every cache and abandons every walk
@@ -532,9 +595,14 @@ class pst_model;
   endfunction
 
   // Walk every version choice of one context until a candidate fits
-  function bit search(lookup_t lk, ctx_t ctx, rsp_t got, bit other_space, output rsp_t first);
+  // A context other than the lookup's own is passed with its index in
+  // known_ctx, so that a translation it retired is refused.
+  function bit search(lookup_t lk, ctx_t ctx, rsp_t got, bit other_space, output rsp_t first,
+                      input int other_k = -1);
     rsp_t exp;
     bit candidate_ok;
+    string how;
+    retired_how = "";
     choice.delete();
     nver.delete();
     for (int w = 0; w < max_walks; w++) begin
@@ -556,6 +624,10 @@ class pst_model;
       // Another address space answers only through a global entry
       if (candidate_ok && other_space && !(exp.status == STATUS_OK && res_global)) candidate_ok = 0;
       if (candidate_ok && w > 0 && any_killed(ctx, lk.va, lk.accept_ps)) candidate_ok = 0;
+      if (candidate_ok && other_k >= 0 && retired(other_k, lk, how)) begin
+        candidate_ok = 0;
+        retired_how = how;
+      end
       if (candidate_ok) begin
         if (w > 0) used_old++;
         return 1;
@@ -592,17 +664,24 @@ class pst_model;
     end
     if (search(lk, lk.ctx, got, 0, first)) return 1;
 
-    // Global entries filled by a walk of another context of the same mode and VMID
+    // Global entries filled by a walk of another context of the same mode and
+    // VMID, and any entry filled through another stage-2 root of the VMID
+    retired_text = "";
     if (got.status == STATUS_OK)
       foreach (known_ctx[i])
       if (!same_ctx(known_ctx[i], lk.ctx) && known_ctx[i].mode == lk.ctx.mode &&
-          known_ctx[i].vmid == lk.ctx.vmid && search(lk, known_ctx[i], got, 1, other))
-        return 1;
+          known_ctx[i].vmid == lk.ctx.vmid) begin
+        if (search(lk, known_ctx[i], got, !other_s2root(known_ctx[i], lk.ctx), other, i))
+          return 1;
+        if (retired_how != "" && retired_text == "")
+          retired_text = $sformatf(" (the translation of %s, last accepted %0t, removed by %s before this lookup)",
+                                   ctx_text(known_ctx[i]), known_last_ps[i], retired_how);
+      end
 
     if (got.status == STATUS_ERROR)
       why = $sformatf("no read, stall or refused pair of this walk explains the error (current tables give %s)",
                       rsp_str(first));
-    else why = $sformatf("expected %s", rsp_str(first));
+    else why = $sformatf("expected %s%s", rsp_str(first), retired_text);
     void'(expect_now(lk.ctx, lk.va, lk.acc, lk.user));
     if (got.status != STATUS_ERROR && first.status == STATUS_OK && ad_missing)
       why = {why, " (A/D/AF not set in memory)"};

@@ -216,6 +216,7 @@ module tb_top;
   int seq_latency[int];
   int seq_port[int];
   longint seq_accept[int];
+  ctx_t seq_ctx[int];
   longint first_inv_accept = 0;
   int max_latency = 0;
   bit [47:0] max_latency_va;
@@ -571,13 +572,14 @@ module tb_top;
         lk.acc  = (p % 3 == 0) ? ACC_FETCH : (lk_req_write[p] ? ACC_STORE : ACC_LOAD);
         lk.user = lk_req_user[p];
         lk.ctx  = lookup_ctx(core_of(p));
-        model.note_ctx(lk.ctx);
+        model.note_ctx(lk.ctx, $time);
         lk.accept_ps = $time;
         lk.accept_cycle = cycle;
         if (id_busy[p][id]) fail($sformatf("port %0d: ID %0d reused while outstanding", p, id));
         id_busy[p][id] = 1;
         pending[p][id] = lk;
         seq_accept[lk.seq] = cycle;
+        seq_ctx[lk.seq] = lk.ctx;
         outstanding++;
         if (tracing())
           $display("trace %0t cycle %0d: port %0d id %0d va %h %s user=%0d accepted, %s", $time,
@@ -975,6 +977,7 @@ module tb_top;
       bit found;
       pst_tests::run_spec_test(test_name, found);
       if (!found) pst_tests::run_mark_test(test_name, found);
+      if (!found) pst_tests::run_s2root_test(test_name, found);
       if (!found) pst_tests::run_test(test_name);
     end
     pst_tests::finish_test();
