@@ -417,6 +417,125 @@ per descriptor), the slice's by-VA probe of about 11 cycles, and a few cycles
 of acknowledgment and completion. A command that arrives just after a batch
 started waits for it and completes in the next round within the same bound.
 
+Context changes and walks in flight
+-----------------------------------
+
+Every request carries the context snapshot of its lookup to the end, and a
+walk that a descriptor restarts, a miss that an L1 sends again after a
+dropped fill and a slot that replays all use that snapshot. The epoch rule
+and the stale marking stop results of covered entries, but they cannot see a
+change that no tag holds. The stage-2 root is in no L1 or L2 tag, and the
+S2WC and the NTLB are keyed by the VMID alone, so a walk through a VM's old
+stage-2 root that finishes after ``INV_S2_VMID`` would leave entries that
+lookups under the new root hit. A VMID given to another VM, and a PCID or an
+ASID given to another address space, have the same gap.
+
+An outstanding request whose context a descriptor retires is therefore made
+answer-only. It is still answered, but its result is written into no L1,
+no L2 and no walk cache, and no later miss merges with it. The descriptor
+types that retire a context are the guest PCID, global and all-PCID flushes,
+the host by-ASID flush and the stage-2 by-VMID flush, and ``pst_inv_marks``
+decides which contexts each one marks. It compares only the mode, VMID and
+tag ID. This coarse match marks more requests than a command covers, which
+costs a walk each and nothing else, and it lets every holder of a request
+take the same decision from the context alone.
+
+Holders
+~~~~~~~
+
+Every unit that holds an outstanding request compares each broadcast
+descriptor with the request's context and sets the mark on a match:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Holder
+     - How it keeps the mark
+   * - L1 pending slot, replays included
+     - A registered compare one cycle after the descriptor, so the compare
+       stays off the hit path. A slot that hands its request to a miss-queue
+       entry in that cycle passes the result on.
+   * - L1 miss-queue entry
+     - Compares every descriptor while it is allocated, and is marked by a
+       marked slot that allocates or joins it. A marked entry takes no new
+       waiter.
+   * - Slice MSHR, park and replay entry
+     - Takes the request's mark and crossed bit, and compares every
+       descriptor while it holds the request. A marked MSHR takes no merge
+       and no fill-window join, and a marked miss merges into no MSHR.
+   * - Walk context
+     - Takes the request's mark, and compares the descriptor of the cycle in
+       which it is loaded and of every later cycle until its result leaves.
+       It stays marked through every restart, and takes every walk-cache
+       answer that it captures after it is marked as a miss.
+
+The mark travels with the request in the ``MREQ`` record, so the miss
+request, the slice request, a park entry and the walk request carry it. A
+request that crosses from one holder to the next in the cycle of a
+descriptor must not lose it, so the sender ORs its own match of that cycle
+into the mark it sends: the L1 in the cycle in which the crossbar takes the
+miss request, and the MSHR in the cycle in which the walker takes the walk
+request.
+
+Crossed bits
+~~~~~~~~~~~~
+
+Between the L1 and the MSHR a request passes places that hold no context
+compare: the crossbar's request register, the slice's input queue and the
+slice stages S0 to S3. Each of them keeps a sticky crossed bit per request,
+set by any broadcast descriptor at all in a cycle in which the request is
+held there, the cycle in which the next holder takes it included. A request
+spends exactly one cycle in the crossbar's register, so there the bit is
+that cycle's broadcast ORed into the mark, with no flop. The MSHR or park
+entry that takes the request ORs the crossed bit into its mark. A
+request that met any descriptor on the way is thus marked, whether or not
+the descriptor matched its context, and one more walk is the whole cost.
+
+An epoch stamp taken at the send would be cheaper but is not exact. In a
+batch of two descriptors a request that leaves in the second descriptor's
+cycle already carries the new epoch, so the MSHR would see an equal epoch
+while the second descriptor was never compared with the request. A request
+can also wait in a full input queue while eight batches pass, and the 3-bit
+epoch then wraps back to the value it left with.
+
+Results
+~~~~~~~
+
+A marked walk context sends no S1WC, S2WC or NTLB fill and returns its
+result with the ``RREC_AO`` flag set. It also uses no walk-cache entry. The
+walk caches are keyed without the stage-2 root, so after a root move or a
+VMID reuse they can hold entries of the context that replaced the walk's
+own, and a walk that took them would mix two roots or two VMs' tables. From
+the cycle after it is marked, a walk takes every walk-cache answer as a
+miss and reads every descriptor through its own roots, so it runs as a cold
+walk of up to 24 reads. The descriptor that marks a walk also stales it, so
+an attempt that used the walk caches before the mark restarts.
+
+A slice forwards a result with ``RREC_AO`` set when the walk set it or the
+MSHR is marked, and writes no L2 entry for it. An L1 writes a fill only when
+``RREC_AO`` is clear and its miss-queue entry is unmarked. Every waiter of a
+marked request is answered as before.
+
+The epoch rule is unchanged and still applies to the fills that are written.
+A fill that it drops is asked for again with the entry's mark kept, and a
+stale walk restarts as before and stays answer-only. Hits are unchanged,
+because every entry that a hit can read was written by an unmarked request.
+The price is one more walk for a page whose miss was outstanding during a
+marking command, and the walks of marked requests run as cold walks.
+
+Two windows remain, and the interface specification states both. Between the
+first commit of a new stage-2 root and the broadcast of ``INV_S2_VMID``, the
+S2WC and the NTLB can hold entries of both roots under one VMID, so a walk
+answered in that window can mix them. Only lookups accepted up to
+``inv_done`` can get such an answer. Closing the window would need the
+stage-2 root in the S2WC and NTLB keys. A VMID is reused in the order leave,
+invalidate and then start, so no walk of the new VM runs before the
+broadcast. A lookup of the old VM that is outstanding at the command can
+still hit an entry of the new VM whose tag it matches on a later L1 or L2
+lookup. A core is expected to discard such answers, because it flushes its
+pipeline when it leaves a VM.
+
 RAS
 ---
 
@@ -437,7 +556,9 @@ drives each core's active context to its L1s as one ``CTX`` record. The mode
 is written directly, and the other fields go through shadow registers that a
 commit copies into the active context together. A miss carries the context
 snapshot of its request through the miss queue, crossbar, MSHR and walk, so a
-context write never mixes an old tag with a new root.
+context write never mixes an old tag with a new root. A change that no tag
+holds, such as a new stage-2 root, is made safe by the answer-only mark of
+`Context changes and walks in flight`_.
 
 Reset
 -----

@@ -671,20 +671,22 @@ than the rule.
        page into the L2 and the L1, and a lookup with R2 accepted after
        ``inv_done`` hits it. With no-fill on the L2 tag, a walk of the same
        page with R2 is never written while the R1 walk may write, so the R1
-       entry is the one kept. The fault is older than row 47.
+       entry is the one kept. The fault is older than row 47. On the RTL
+       without a fix, ``top2_s2_root_move`` showed an old-root frame after
+       ``inv_done`` in 236 of 242 trials.
      - medium
-     - The RTL is not changed. The interface specification (section Moving
-       a stage-2 root) now gives the move as a table edit: commit the new
-       root, write the old root table not present, then issue
-       ``INV_S2_VMID``, or drain the VMID's lookups where the old table
-       cannot be cleared. Rows 60 to 66 are the review of that rule.
-       Putting the root into the tags would remove the rule, and is listed
-       in the known issues.
-     - ``top2_s2_root_move`` (the root moved at 121 points over a cold
-       nested walk with neither the table edit nor the drain: fails as
-       listed, 236 of 242 trials with an old-root frame after
-       ``inv_done``), ``top2_s2_root_move_clear`` (the table edit) and
-       ``top2_s2_root_move_quiesced`` (the drain)
+     - The answer-only mark (rows 68 to 70): a request that is outstanding
+       when a descriptor retires its context is answered, but its result is
+       written into no L1, L2 or walk cache, and no later miss joins it.
+       Software commits the new root on every core and issues
+       ``INV_S2_VMID``, with no table edit and no drain (interface
+       specification, section Moving a stage-2 root). The table-edit rule
+       of rows 60 to 67 came first and is withdrawn.
+     - ``top2_s2_root_move`` (the root moved over a cold nested walk with
+       the commits and the command only),
+       ``top2_vmid_reuse``, ``top2_s2_root_move_clear`` (with the old root
+       table also cleared) and ``top2_s2_root_move_quiesced`` (the root
+       moved after the answer)
    * - 49
      - A miss with a new stage-2 root reaches S3 in the fill window of an
        MSHR of its page with the old root. The interface specification said
@@ -802,9 +804,11 @@ the documents before release 1.0, and from the tests written for it.
        cycle until it is answered.
      - low
      - The interface specification (section Moving a stage-2 root) says
-       that a lookup outstanding at the command can end with the old root's
-       translation, the new root's translation or a stage-2 fault.
-     - ``top2_s2_root_move`` (94 of 242 trials, fails as listed)
+       that a lookup accepted up to and including the cycle of
+       ``inv_done`` may be answered with a translation or a stage-2 fault
+       made through either root. Before the answer-only mark,
+       ``top2_s2_root_move`` showed this in 94 of 242 trials.
+     - ``top2_s2_root_move``
 
 Review of the rule for moving a stage-2 root
 --------------------------------------------
@@ -819,7 +823,9 @@ differently under the two roots, another invalidation at the same time,
 scrub and parity recovery, and the order of commits across cores. Rows 60 to
 66 could be shown against the first form of the rule, which asked software
 to drain the VMID's lookups before the commit. Row 67 came from a run of the
-table-edit test on the rule as it stands.
+table-edit test on the table-edit rule. The answer-only mark (rows 68 to 70)
+has since replaced both the table edit and the drain, and the Fix column
+below says what now holds.
 
 .. list-table::
    :header-rows: 1
@@ -837,45 +843,52 @@ table-edit test on the rule as it stands.
        without exception. The drain rule made this a software duty instead
        of keeping the requirement.
      - high
-     - The move is now a table edit followed by its invalidation: the old
-       root table is written not present before ``INV_S2_VMID``, so a walk
-       with the old root that runs after the command ends with a stage-2
-       fault, and the requirement holds as worded. The drain stays only as
-       the alternative where the old root table cannot be cleared.
-     - ``top2_s2_root_move_clear`` (the old root cleared before the command
-       at every point of the walk)
+     - The move was first made a table edit followed by its invalidation.
+       The answer-only mark now keeps every result of a walk through the old
+       root out of the TLBs and walk caches, so the requirement holds as
+       worded with the commits and ``INV_S2_VMID`` alone, and neither the
+       table edit nor the drain is needed (row 48).
+     - ``top2_s2_root_move``, ``top2_s2_root_move_clear`` (the old root
+       also cleared before the command, at every point of the walk)
    * - 61
      - Software cannot carry out the drain: no register reports outstanding
        lookups, and the answer-time bound at reset values is 0.39 s for a
        fetch and 1.58 s for a data lookup.
      - high
-     - The specification says that the requester tracks its own outstanding
-       lookups, and the table-edit sequence needs no drain.
-     - ``top2_s2_root_move_quiesced`` (the drain, the root moved after the
-       answer)
+     - No drain is needed, because the answer-only mark covers the lookups
+       outstanding at the command (row 48). The specification says that the
+       requester tracks its own outstanding lookups, which it needs only to
+       know when the old table pages may be reused.
+     - ``top2_s2_root_move``, ``top2_s2_root_move_quiesced`` (the root
+       moved after the answer)
    * - 62
      - A VMID given to another VM while a walk of the old VM runs: the
        command restarts the walk with the old VM's tables, and a global
        translation that it writes after ``inv_done`` is hit by the new VM.
      - high
-     - The specification (Reusing a VMID) asks software to make the old
-       VM's tables unusable, or to drain, before ``INV_S2_VMID``.
-     - no test (listed in the known issues)
+     - ``INV_S2_VMID`` makes every outstanding guest request of the VMID
+       answer-only, so the restarted walk of the old VM is answered and
+       writes nothing, global pages included. The specification (Reusing a
+       VMID) asks that every core leaves the old VM before the command and
+       that the new VM starts only after ``inv_done``, with no table edit or
+       drain (row 71).
+     - ``top2_vmid_reuse``
    * - 63
      - The step that commits the new root on each core that will use the
        VMID cannot be followed on a core that runs another VM, and a core
        that left the VM by a mode write re-enters with the old root.
      - medium
-     - The step now asks for the commit in host native mode or as part of
-       the switch into the VM, and says that a mode write alone is not
-       enough.
+     - The step asks for the commit on every core that uses the VMID,
+       before the command, on a core that runs the VM or as part of its
+       switch into it, and says that a mode write alone is not enough.
      - no test (documents only)
    * - 64
      - The rule stopped every lookup with the VMID, including host-mode
        lookups (VMID read as 0) and stage-2-off lookups, which do not use
        the stage-2 root.
      - low
-     - The rule names guest nested lookups only.
+     - The rule named guest nested lookups only. Under the answer-only
+       mark no lookup has to stop.
      - no test (documents only)
    * - 65
      - Where requests meet had no row for a root move, and its mode-write
@@ -897,9 +910,106 @@ table-edit test on the rule as it stands.
        The reads come from the walk of the lookup accepted under the old root,
        which an invalidation restarts with that root.
      - medium
-     - The specification now says that a lookup outstanding at the command
-       can read the old root table until it is answered, and that the old
-       table pages may be reused only after that.
+     - The specification says that the walks of lookups outstanding at the
+       command can read the old root's tables until those lookups are
+       answered, and that the old table pages may be reused only after
+       that. This still holds under the answer-only mark.
      - ``top2_s2_root_move_clear`` and ``top2_s2_root_move_quiesced`` fail
        on a read of the old root after ``inv_done`` by anything but the
        lookup accepted under it, before its answer
+
+Review of the answer-only mark
+------------------------------
+
+The answer-only mark, which replaces the table edit and the drain of rows 48
+and 60 to 67, was reviewed from the requirements and its plan in the same
+way. Rows 68 to 70 were shown against the plan, and each is fixed in the
+contract between the units (Unit interfaces, section Answer-only requests).
+In the plan, the pending slots compared no descriptor, a request carried
+the epoch of its send, which the MSHR compared with its own to decide
+whether a descriptor had passed, and the walk request carried the MSHR's
+registered mark only. Row 71 was found later by a test of the fixed RTL,
+and row 72 by reasoning about the walk caches during a root move.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 68
+     - A store joins a load's miss-queue entry, which ``INV_S2_VMID``
+       marks. The load's fill has D clear, so the store fails its check and
+       replays after ``inv_done`` with its old stage-2 root. It allocates an
+       unmarked entry, and its walk writes the L1, the L2 and the NTLB
+       through the old root. A slot that waits for a free entry, or replays
+       after a fault of another class, loses the mark the same way.
+     - high
+     - The pending slots take the mark too, by a registered compare of the
+       descriptor with each slot's context one cycle later, off the hit
+       path. An entry allocated by a marked slot is marked, and a marked
+       slot that joins an entry marks it.
+     - ``top2_mark_store_replay`` (a store replaying after a load's
+       clean-page fill), ``top2_mark_mq_full`` (the DTLB miss queue full),
+       ``l1_mark_slots``
+   * - 69
+     - In a batch of two descriptors a miss request leaves the L1 in the
+       second descriptor's cycle with the batch's new epoch, so the MSHR
+       sees an equal epoch although the second descriptor was never compared
+       with the request. A request that waits in a full slice input queue
+       while eight batches pass sees the 3-bit epoch wrap to the value it
+       left with.
+     - high
+     - No epoch stamp. The crossbar request register, the slice input queue
+       and the slice stages S0 to S3 keep a sticky crossed bit, set by any
+       descriptor while the request is held there, and the MSHR ORs it into
+       its mark. The L1 ORs the entry's match of the send cycle into the
+       request's mark.
+     - ``top2_mark_batch_second`` (``INV_S2_VMID`` as the second descriptor
+       of a batch, aligned with a miss request's send cycle),
+       ``top2_mark_inq_hold`` (a request held in a full input queue while
+       eight batches pass), ``l2slice_mark``
+   * - 70
+     - The walker loads an idle context with MSHR m's request in the cycle
+       of ``INV_S2_VMID``. The MSHR's compare of that cycle is not yet in
+       the request, and the context compares only later descriptors, so
+       neither is marked, and the walk fills the NTLB and the S2WC through
+       the old root.
+     - high
+     - The walk request carries the MSHR's mark ORed with the MSHR's match
+       in the cycle in which the walker takes it, and the walker compares
+       the descriptor of that cycle with the request it loads into a
+       context.
+     - ``walk_mark_accept`` (the descriptor in every cycle around a walk
+       request's acceptance)
+   * - 71
+     - Marked walk mixes two VMs' tables. In ``top2_vmid_reuse`` (seed 90)
+       a lookup of the old VM that was outstanding at ``INV_S2_VMID`` was
+       answered with a stage-2 fault at an IPA of the old VM's guest table.
+       Its answer-only walk took stage-2 translations from S2WC or NTLB
+       entries that the new VM's walks wrote after ``inv_done``, because
+       those structures are keyed by the VMID alone.
+     - high
+     - A marked walk takes every walk-cache answer that it captures after
+       it is marked as a miss and reads every descriptor through its own
+       roots. A VMID is reused in the order leave, invalidate and then
+       start (interface specification, section Reusing a VMID).
+     - ``walk_mark_nocache``, ``top2_vmid_reuse``
+   * - 72
+     - Root move mixes roots before the broadcast. Between the first commit
+       of a new stage-2 root and the broadcast of ``INV_S2_VMID``, the S2WC
+       and the NTLB hold entries of both roots under one VMID, so a walk
+       answered in that window can take some stage-2 steps through each
+       root.
+     - medium
+     - No fix in this release, because it needs the stage-2 root in the
+       S2WC and NTLB keys. The interface specification (section Moving a
+       stage-2 root) allows such an answer for a lookup accepted up to and
+       including the cycle of ``inv_done``. Walks in flight at the
+       broadcast are made stale and restart with no walk-cache use. Listed
+       in the known issues.
+     - ``top2_s2_root_move`` checks the strict rule for lookups accepted
+       after ``inv_done``. No test isolates the window

@@ -8,10 +8,11 @@ Penstemon-TLB documentation
    * - Document
      - Contents
    * - `Penstemon-TLB interface specification <interface.rst>`_
-     - Specification of the ports, registers, formats, invalidation and
-       performance targets
+     - Specification of the ports, registers, formats, invalidation, context
+       changes such as a stage-2 root move, and performance targets
    * - `Penstemon-TLB architecture <architecture.rst>`_
-     - Microarchitecture, block diagram and budgets
+     - Microarchitecture, block diagram, budgets, and the answer-only mark
+       that keeps walks of retired contexts out of the caches
    * - `Design review <design_review.rst>`_
      - Review findings, fixes and the tests that cover them
    * - `Unit interfaces <internals.rst>`_

@@ -499,9 +499,12 @@ context.
 
 A lookup uses the context that is active in the cycle it is accepted, and
 that snapshot stays with the request until it is answered, through any walk it
-causes. A context write never affects a request that was accepted before the
-write took effect (see `Mode write and commit`_), apart from the stage-2 root
-case of `Moving a stage-2 root`_.
+causes. A context write never changes the context of a request that was
+accepted before the write took effect (see `Mode write and commit`_). Because
+the stage-2 root is in no tag, such a request of a guest nested context can
+still be answered from an entry made through a stage-2 root committed after
+it (see `Moving a stage-2 root`_), and a guest request of a VM whose VMID is
+reused from an entry of the new VM (see `Reusing a VMID`_).
 
 Each cached translation is tagged with its mode, VMID, tag ID, stage-1 root
 page, global flag and VPN at the entry's page size. A lookup hits an entry
@@ -1354,6 +1357,60 @@ the root with its original context. The walk caches and the stale rule remove
 more than a type strictly needs, and the block may always remove more
 entries than the table lists. A removed entry costs only a walk.
 
+Lookups outstanding at a command
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A type that retires a whole context also makes the lookups of that context
+answer-only. Every lookup of a marked context that is still outstanding when
+the block broadcasts the command's descriptor, which happens between the
+command's acceptance and its ``inv_done``, is still answered. Nothing is
+cached from it. No L1, L2 or walk-cache entry is written from its walks,
+including walks that an invalidation restarts and L2 requests that its L1
+sends again, and no later miss merges with it or joins its result. The next
+miss of the page walks again, so a miss that was outstanding during a
+marking command costs one more walk.
+
+A walk that runs for an answer-only lookup uses no walk-cache entry either.
+A walk in flight at the broadcast restarts, and from then on every table
+descriptor is read from memory through the lookup's own roots, so the walk
+takes as long as a walk with cold walk caches (up to 24 reads in mode 1).
+The result of such a walk is therefore made through the lookup's own roots
+alone, never from a mix of entries made through two stage-2 roots or two
+VMs' tables. The lookup can still hit, on a replay in its L1 or on an L2
+lookup made after the command, an entry that another request of the same tag
+wrote, as `Moving a stage-2 root`_ and `Reusing a VMID`_ describe.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Code
+     - Type
+     - Outstanding lookups made answer-only
+   * - 1
+     - ``INV_GUEST_PCID``
+     - Guest, VMID and PCID equal
+   * - 2
+     - ``INV_GUEST_GLOBAL``
+     - Guest, VMID equal
+   * - 3
+     - ``INV_GUEST_ALL``
+     - Guest, VMID equal
+   * - 5
+     - ``INV_HOST_ASID``
+     - Host, ASID equal
+   * - 7
+     - ``INV_S2_VMID``
+     - Guest, VMID equal
+
+The by-VA and by-IPA types (codes 0, 4 and 6) and the reserved codes mark
+nothing. The epoch rule and the stale walks of `Coverage`_ keep their covered
+translations out. The mark compares only the mode, VMID and tag ID, and never
+the VA or a root, so it can also mark lookups whose translations the command
+does not cover. A miss that is passing between units inside the block can
+also be marked by a descriptor of any type. Such a lookup costs the same one
+walk.
+
 Where requests meet
 -------------------
 
@@ -1408,11 +1465,32 @@ that completed before the request was accepted.
        cannot cover may be installed or dropped.
    * - Mode write or commit against lookups and walks in flight
      - Lookups accepted up to and including the access-phase cycle of the
-       APB write use the old context, and their walks finish with it, except
-       as `Moving a stage-2 root`_ states. Lookups accepted from the next
-       cycle use the new context.
+       APB write use the old context, and their walks finish with it.
+       Lookups accepted from the next cycle use the new context. A guest
+       nested lookup of the old context can still be answered from an entry
+       made through the new stage-2 root, as `Moving a stage-2 root`_
+       states, and a guest lookup of a VM whose VMID is reused from an
+       entry of the new VM, as `Reusing a VMID`_ states.
    * - Stage-2 root move against lookups and walks in flight
-     - As `Moving a stage-2 root`_ states.
+     - A lookup accepted up to and including the cycle of the ``inv_done``
+       of the ``INV_S2_VMID`` that follows the commits may be answered with
+       a translation or a stage-2 fault made through either root. A walk
+       that runs between the first commit and the command's broadcast may
+       take some stage-2 steps through each root. A lookup outstanding at
+       the command caches nothing. A lookup accepted after ``inv_done`` is
+       answered through the new root only (see `Moving a stage-2 root`_).
+   * - VMID reuse against lookups and walks in flight
+     - A lookup accepted after the ``inv_done`` of the ``INV_S2_VMID``
+       between the old VM's exit and the new VM's start never gets a
+       translation made through the old VM's tables, global pages included.
+       A lookup of the old VM outstanding at the command caches nothing and
+       is answered through the old VM's tables or, once the new VM runs,
+       from a new VM's entry that it hits, never by a walk that mixes the
+       two (see `Reusing a VMID`_).
+   * - Miss against an outstanding request that a command made answer-only
+     - The miss never merges with that request or joins its result. It
+       makes its own request, which walks unless it hits an entry written
+       by another request (see `Lookups outstanding at a command`_).
    * - Table edit against a walk and its updates
      - Until software's invalidation of the edited entry completes, a walk
        may return the old or the new translation. A changed descriptor seen
@@ -1602,63 +1680,102 @@ starts in host native mode with ASID 0 and host root 0.
 Moving a stage-2 root
 ~~~~~~~~~~~~~~~~~~~~~
 
-The stage-2 root is in no tag, so a translation made through a VM's old
-stage-2 root matches guest nested lookups (mode 1) under the new root until
-it is invalidated. A lookup keeps the root of its acceptance cycle through
-every walk it causes, including a walk that an invalidation restarts and a
-request that an L1 sends again after a dropped fill. A root move is
-therefore a table edit followed by its invalidation:
+The stage-2 root is in no tag, and the stage-2 walk cache and the nested TLB
+are keyed by the VMID alone, so a translation made through a VM's old
+stage-2 root would match guest nested lookups (mode 1) under the new root. A
+lookup also keeps the root of its acceptance cycle through every walk it
+causes, including a walk that an invalidation restarts and a request that an
+L1 sends again after a dropped fill. ``INV_S2_VMID`` keeps such walks from
+caching anything (see `Lookups outstanding at a command`_), so you move a
+root as follows:
 
-1. Give each core that will use the VMID the new root. Write ``S2ROOT_LO``
-   and ``S2ROOT_HI`` and commit them while the core is in host native mode
-   or as part of its switch into the VM. A core that left the VM by a mode
-   write still holds the old root, so a mode write back to mode 1 alone is
-   not enough. The order of the commits across cores is free.
-2. Make the old root unusable. Write every valid entry of the old root
-   table not present, and make sure that the writes have reached memory. A
-   core that still runs the VM under the old root takes stage-2 faults from
-   then on.
-3. Issue ``INV_S2_VMID`` for the VMID and wait for its ``inv_done``.
+1. Commit the new root on every core that uses the VMID. Write ``S2ROOT_LO``
+   and ``S2ROOT_HI`` and write 1 to ``COMMIT``, on a core that runs the VM or
+   as part of a core's switch into it. A core that left the VM by a mode
+   write still holds the old root in its active context, and a mode write
+   back to mode 1 does not change it, so that core needs the commit as well.
+   A core that runs another VM is given the new root at its next switch
+   into this one. The order of the commits across cores is free.
+2. Once the APB transfer of the last commit has completed, issue
+   ``INV_S2_VMID`` for the VMID on any core and wait for its ``inv_done``.
 
-After that ``inv_done``, no guest nested lookup with the VMID accepted in a
-later cycle returns a translation made through the old root, by the rule of
-`Handshake`_, because step 2 edited the table that those translations came
-from. A lookup that was outstanding at the command ends with the old root's
-translation, the new root's translation or a stage-2 fault.
+You need not edit or clear the old tables, and no lookup has to stop. After
+that ``inv_done``:
 
-Step 2 needs an old root table that no other VMID uses. Where it cannot be
-cleared, a drain replaces it: before step 3, every core that used the VMID
-has left its context, and every guest nested lookup that the core made with
-the VMID has been answered, including lookups whose answers it will discard
-after a pipeline flush. The block reports no outstanding lookups, so the
-requester must track them by its own request IDs. If the old root table is
-still valid and a guest nested lookup with the old root is outstanding when
-the command is accepted, or is accepted after it on a core that has not
-committed, lookups under the new root can return the old root's translations
-after ``inv_done``, and that lookup can be answered with the new root's
-translation.
+- no lookup accepted in a later cycle returns a translation made through the
+  old root, and
+- no L1, L2 or walk-cache entry made through the old root is left for a
+  lookup to hit, and none is written later.
 
-Lookups in host native mode and in guest mode with stage 2 off use no
-stage-2 root and need not stop. A guest nested lookup that was outstanding
-at the command keeps the old root, so its walk can still read the old root
-table after ``inv_done``, until that lookup is answered. After the table edit
-of step 2 those reads end in a stage-2 fault. Once every such lookup has been
-answered, the block reads no table through the old root, apart from the
-reads and exclusive writes that walks ended with ``TIMEOUT`` still have on
-the bus (see `Walk timeout`_). Reuse the old table pages only then, and if
-RAS class 4 counted a walk timeout during the move, only after the memory
-has answered those accesses.
+A lookup accepted up to and including the cycle of ``inv_done``, and so every
+lookup that was outstanding at the command, may be answered with a
+translation or a stage-2 fault made through either root. Because the
+stage-2 walk cache and the nested TLB are keyed by the VMID alone, a walk
+that runs between the first commit and the broadcast of the command may also
+take some of its stage-2 steps through each root, and its lookup may be
+answered with that result. A lookup accepted after ``inv_done`` is answered
+through the new root only. The command also makes the VMID's outstanding
+lookups in mode 2 answer-only, although they use no stage-2 root, and each
+of them costs one more walk as well.
+
+The walks of lookups that were outstanding at the command keep the old root,
+so they can still read the old stage-2 tables, and set access flags in them,
+after ``inv_done`` until those lookups are answered. The block reports no
+outstanding lookups, so you must track them by your own request IDs. Once every
+lookup that was outstanding at the command has been answered, the block
+reads no table through the old root, apart from the reads and exclusive
+writes that walks ended with ``TIMEOUT`` still have on the bus (see
+`Walk timeout`_). Reuse the old table pages only then, and if RAS class 4
+counted a walk timeout during the move, only after the memory has answered
+those accesses.
 
 Reusing a VMID
 ~~~~~~~~~~~~~~
 
-Before you give a VMID to another VM, make the old VM's tables unusable in
-the same way (in mode 1 its stage-2 root table, in mode 2 the guest tables
-that its walks start from) or drain its lookups, then issue ``INV_S2_VMID``
-and wait for its ``inv_done``. Type 7 removes the entries of both guest
-modes. Without this, a walk of the old VM that the command restarts reads
-the old VM's tables after ``inv_done``, and a global translation that it
-writes is hit by the new VM's lookups whatever their PCID and root.
+A VMID is given to another VM in a fixed order:
+
+1. Every core that runs the old VM with the VMID leaves it, by a mode write
+   to host native mode or by a commit of a guest context of another VMID.
+   A core that only runs other contexts needs no step.
+2. Once the APB transfer of the last of these writes has completed, issue
+   ``INV_S2_VMID`` for the VMID on any core and wait for its ``inv_done``.
+3. Only then start the new VM by committing its context with the reused
+   VMID on every core that runs it. A core that left the old VM by a mode
+   write still holds the old VM's VMID and roots in its active context, so
+   write the guest mode on that core only after the commit.
+
+Type 7 removes the entries of both guest modes and makes every outstanding
+guest lookup of the VMID answer-only, whatever its PCID and roots. After
+that ``inv_done`` no lookup accepted in a later cycle returns a translation
+made through the old VM's tables, global translations included, and no entry
+made through them is left for a lookup to hit or written later.
+
+A lookup of the old VM that is outstanding at the command is answered with a
+translation or a fault made through the old VM's tables or, once the new VM
+runs, from an entry of the new VM that it hits on a later L1 or L2 lookup.
+It is never answered by a walk that mixes the two VMs' tables. Note that a
+core normally discards such answers, because it flushes its pipeline when it
+leaves a VM. The block itself does not discard them.
+
+The walks of the old VM's outstanding lookups can still read its tables (in
+mode 1 through its stage-2 root, in mode 2 from the guest tables that its
+walks start from) until those lookups are answered. The old VM's table pages
+may be reused under the conditions of `Moving a stage-2 root`_.
+
+Reusing a PCID or an ASID
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A PCID or an ASID is given to another address space by a commit and a flush.
+Commit the new context on every core that runs the old address space, then
+issue the flush (``INV_GUEST_PCID`` for the PCID, ``INV_GUEST_ALL`` or
+``INV_GUEST_GLOBAL`` for every PCID of the VMID, or ``INV_HOST_ASID`` for
+the ASID) and wait for its ``inv_done``. The lookups of the old address
+space that are outstanding at the command are answered but cache nothing.
+After ``inv_done`` no lookup accepted in a later cycle returns a translation
+of the old address space that the flush covers, and none is written later.
+Global translations stay as `Coverage`_ gives for the type, so
+``INV_GUEST_PCID``, ``INV_GUEST_ALL`` and ``INV_HOST_ASID`` keep the global
+pages that were cached before the command.
 
 Register errors
 ~~~~~~~~~~~~~~~

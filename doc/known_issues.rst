@@ -76,17 +76,6 @@ weakness, with its reason.
 Failing tests, listed in ``dv/known_failures.txt`` so that they do not fail
 CI:
 
-- ``top2_s2_root_move`` moves a VM's stage-2 root on both cores while a
-  cold nested walk of that VMID is in flight, at 121 points over the walk,
-  and issues ``INV_S2_VMID`` after the commit, with neither the table edit
-  nor the drain that the interface specification asks for (section Moving
-  a stage-2 root). It shows what happens then: in 236 of 242 trials lookups
-  under the new root return the old root's frame after ``inv_done`` (also
-  through a second guest page that only the walk caches hold), and in 94
-  the lookup accepted before the commit is answered with the new root's
-  frame. The 6 trials whose commit follows the first answer pass.
-  ``top2_s2_root_move_clear`` (the table edit) and
-  ``top2_s2_root_move_quiesced`` (the root moved after the answer) pass.
 - ``top2_random_dupway`` (the two-core random test, seed 2007, 5,000 cycles)
   fails the random test's own check of at least three lookups per error page
   type, because 5,000 cycles give two. It was added because it held one
@@ -101,6 +90,9 @@ Timing, synthesis and layout
   (``pst_l1tlb``, ``pst_l1_slots``), so that no lookup is taken while the
   L1 is in reset. Timing and reset checks see a path from the reset input
   to that output.
+- ``lk_rsp_valid`` is not purely registered. It passes one gate after its
+  flops, the late fill kill that holds back the first answer of a fill
+  killed by a descriptor of the fill cycle (L1 TLB, section Fills).
 - In ``make synth`` of this tree's RTL the S1WC replacement path of
   ``pst_pwc`` (touch bits, victim choice over 64 entries, fill enable)
   clears the 222 ps margin by 8.0 ps only. The mapping of a stage moves by
@@ -148,10 +140,11 @@ Timing, synthesis and layout
   machine. After global routing its setup slack at WC was only 11.7 ps, on
   the path from the broadcast descriptor input ``sdn_bc_desc`` into an L1
   slot's answer register, so routed parasitics may turn it negative.
-  Registering the fill check's verdict on a descriptor of the fill cycle,
-  and applying it in the next cycle, would take the descriptor off this
-  path. That change is not in this release. Both attempts are on this
-  tree's L1 RTL (``syn/pnr.sh l1tlb``).
+  Both attempts were on the L1 RTL before the answer-only mark
+  (``syn/pnr.sh l1tlb``). The fill check now registers its verdict on a
+  descriptor of the fill cycle and applies it in the next cycle (L1 TLB,
+  section Fills), which takes the descriptor off this path, but no layout
+  or synthesis of the L1 has been run on that RTL.
 - ``l2slice`` has no finished layout (``syn/pnr.sh l2slice``). Its best
   attempt reached global routing with 65,696 cells and 139.7 ps of setup
   slack at WC, and then waited for the 20.7 GB that its detailed route
@@ -253,18 +246,38 @@ Design
 - A miss in the fill window that fails the held translation's permission
   check (a store to a clean page, say) walks without writing, so a later
   store pays one more walk.
-- The stage-2 root is in no TLB or walk-cache tag, so a VM's stage-2 root
-  is moved by a table edit (the old root table written not present before
-  ``INV_S2_VMID``) or, where the old table cannot be cleared, by draining
-  every guest nested lookup of the VMID first (interface specification,
-  section Moving a stage-2 root). The block reports no outstanding lookups
-  for the drain, so the requester must track them. A user may expect the
-  by-VMID invalidation after the commit to be enough. It is not: a lookup
-  accepted before the commit keeps its old root through the walk that the
-  command restarts, and that walk writes the old root's translation into
-  the L1, the L2 and the walk caches after ``inv_done``. Reusing a VMID
-  needs the same care (section Reusing a VMID), and no test builds that
-  case. Putting the root into the tags would remove the rule.
+- A miss that is outstanding while a command retires its context is
+  answered but cached nowhere, so its page is walked again on its next miss.
+  The mark compares the mode, VMID and tag ID only, so a PCID, ASID or
+  by-VMID flush also costs this walk to outstanding misses of pages that it
+  does not cover.
+- A request held in the crossbar's request register, a slice's input queue
+  or slice stages S0 to S3 is marked by any descriptor, whatever its type
+  and context. Under a steady stream of invalidations of any kind, many L2
+  misses are therefore answered without being written, and their pages are
+  walked again. This was found by reasoning, and no test measures it.
+- Between the first commit of a new stage-2 root and the broadcast of the
+  ``INV_S2_VMID`` that follows it, the S2WC and the NTLB hold entries of
+  both roots under one VMID, so a walk answered in that window can take
+  some stage-2 steps through each root. The interface specification allows
+  this for lookups accepted up to and including the cycle of ``inv_done``
+  (section Moving a stage-2 root). Removing the window needs the stage-2
+  root in the S2WC and NTLB keys (Design review, row 72). It was found by
+  reasoning, and no test isolates it.
+- A lookup of an old VM that is outstanding at the ``INV_S2_VMID`` of a
+  VMID reuse can be answered from an entry of the new VM that it hits on a
+  later L1 or L2 lookup once the new VM runs (interface specification,
+  section Reusing a VMID). The core is expected to discard such answers,
+  because it flushes its pipeline when it leaves a VM. The block does not
+  discard them.
+- A marked walk uses no walk-cache entry, so it is a cold walk of up to 24
+  reads. Every walk outstanding at a command that retires its context pays
+  this.
+- After a stage-2 root move or a VMID reuse, the walks of lookups that were
+  outstanding at the command can read the old tables until those lookups
+  are answered (interface specification, section Moving a stage-2 root).
+  The block reports no outstanding lookups, so software that wants to reuse
+  the old table pages must track its lookups by their request IDs.
 - An MSHR marked no-fill against another MSHR of its L2 tag opens no fill
   window, so while that other MSHR can still write, misses of the no-fill
   MSHR's own key walk again instead of joining. A fault, error or timeout
@@ -316,12 +329,20 @@ Verification
   the netlist checks held most of the machine's memory, so the test runner
   often kept to one build at a time. No two-core run on a quiet machine
   has been made on this tree.
-- The top-level builds bind the port, duplicate-way, no-stale and
-  walk-once checkers (and the cover checker when built with coverage), and
-  the two-core build also the L1 checkers, which the
+- The top-level builds bind the port, duplicate-way, slice mark,
+  no-stale, walk-once and walker checkers (and the cover checker when built
+  with coverage), and the two-core build also the L1 checkers, which the
   full-size top-level tests therefore do not run. The other unit
   checkers run only in their unit testbenches, and the L1 answer-bound
   assertion is off in the two-core top-level build.
+- In the L1, the path in which a marked slot joins an unmarked miss-queue
+  entry and marks it is reached by no test. The counter ``marked joins of
+  unmarked entries`` that the L1 random tests print was 0 in every random
+  test in the runs made for the answer-only mark, so a fault in that OR is
+  likely to go undetected.
+- The walker's random tests never set the request's mark bit. Only
+  ``walk_mark_accept`` and ``walk_mark_nocache`` drive it, and the walker
+  proofs leave it free.
 - The L1 error-count tests turn the duplicate-entry check off for the whole
   run (``+l1_sva_no_dup``), although only their last phase plants a
   duplicate.

@@ -59,7 +59,9 @@ Ports
      - ``lk_rsp_valid``, ``lk_rsp_id``, ``lk_rsp_status``, ``lk_rsp_pa``,
        ``lk_rsp_size``, ``lk_rsp_memtype``, ``lk_rsp_perm``,
        ``lk_rsp_fault_*``
-     - Valid only, registered
+     - Valid only. The payload is registered, and ``lk_rsp_valid`` is
+       ``l1_rsp_valid_q & ~(l1_rsp_fill_q & l1_fill_kill_q)``, one gate
+       after its flops, for the late fill kill of `Fills`_
    * - Miss request
      - ``mreq_valid``, ``mreq_ready``, ``mreq``
      - Registered ``MREQ`` record, held until accepted
@@ -194,6 +196,9 @@ both the request in stage 2 and a new one.
      - Waiting to run through the lookup again
    * - In flight
      - Replaying through the pipeline
+   * - Sent
+     - Answered directly by a fill in the last cycle, and held for one
+       cycle so that a late fill kill can send it back to replay
 
 A miss joins the miss-queue entry with the same key, or allocates a free one.
 A new entry's request goes straight into the ``mreq`` register, so it is valid
@@ -248,13 +253,34 @@ stage 2 has no hit.
 
 A translation is accepted when ``pst_epoch_accept`` passes for its epoch, the
 current epoch and the last batch, with coverage from ``pst_inv_covers_tlb`` on
-the last batch's descriptor, and when no descriptor arriving in the same cycle
-covers it. An accepted translation is written over the victim entry, and every
-valid entry that a lookup could hit together with it is cleared. Each waiting
-slot is checked against it (access, privilege and dirty bit for a store). A
-slot that passes is answered and a slot that fails replays. A dropped
-translation is not written and the miss-queue entry sends its request again
-with the same waiting slots.
+the last batch's descriptor. It is written only when neither the fill nor its
+miss-queue entry is answer-only (see `Answer-only requests`_). A written
+translation goes over the victim entry, and every valid entry that a lookup
+could hit together with it is cleared. Each waiting slot is checked against
+it (access, privilege and dirty bit for a store). A slot that passes is
+answered and a slot that fails replays. A dropped translation is not written
+and the miss-queue entry sends its request again with the same waiting slots.
+
+A descriptor that arrives in the fill cycle is judged against a written fill
+in the next cycle, to keep it off the answer path. The verdict is registered
+in ``l1_fill_kill_q``. The fill is killed when the descriptor covers it, and
+also when the descriptor marks the fill's context (``pst_inv_marks``),
+because the miss-queue entry takes that mark only at the end of the fill
+cycle, too late to stop the write. In the cycle after a killed fill:
+
+* The array clears the entry that the fill wrote. A lookup that read the
+  entry in stage 1 of this cycle, before the clear, loses its hit in stage 2
+  through the entry's changed flag, so no lookup hits it.
+* The first answer of the fill, due in this response cycle, is held back by
+  the gate on ``lk_rsp_valid``.
+* Every slot that the fill answered goes back to replay, both the slot in
+  the Sent state and the slots parked in the Answer state, and no parked
+  answer drains in this cycle. The waiters then miss and ask again.
+
+No lookup sees the entry or an answer from it, so ``inv_ack`` still follows
+``sdn_bc_last`` by one cycle. A slot answered directly by a fill stays in
+the Sent state for one cycle so that it can be taken back, so in the cycle
+after a direct answer its port has one free slot less.
 
 A fault or an error is never written and is delivered whatever its epoch. It
 answers the slots with the access type and privilege of the miss-queue entry.
@@ -271,6 +297,48 @@ the first descriptor are taken at ``sdn_bc_first``. ``inv_ack`` is pulsed in
 the cycle after ``sdn_bc_last``, because the clear is in the array by then and
 stage 2 drops any hit read before it. ``old_fill`` is tied low, because fills
 are written in the cycle they arrive and none is held.
+
+Answer-only requests
+--------------------
+
+A miss whose context a descriptor retires, as ``pst_inv_marks`` decides, is
+marked answer-only. It is answered as before, but its fill is never written
+into the array.
+
+Every pending slot, replays included, takes the mark by a registered
+compare. The descriptor is registered, compared with the context of every
+slot in the next cycle, and the mark is set at the end of that cycle. The
+compare therefore never reaches the stage-1 or stage-2 hit logic. A slot that
+hands its request to a miss-queue entry in that compare cycle passes the
+result on, so a slot that allocates or joins an entry never loses a
+descriptor of the cycle before.
+
+A miss-queue entry compares every descriptor while it is allocated. It is
+marked when a marked slot allocates it or when the descriptor of its
+allocation cycle marks the allocating request, and it ORs in the mark of a
+marked slot that joins it. A marked entry takes no new waiter, so a new miss
+of the same key allocates an entry of its own. The one exception is a
+request accepted no later than the cycle of the descriptor that marks the
+entry. Its stage-1 compare saw the entry unmarked, so it can join in the
+next cycle, and the slot compare of that cycle marks the request itself. The
+``mreq`` record carries the entry's mark ORed with the entry's match in the
+cycle in which the crossbar takes the request, in ``MREQ_MARK_LSB``. While
+the request is held on ``mreq``, the mark bit can rise but never falls.
+
+Every mark compare sits in ``pst_l1tlb``. The descriptor is registered in
+``l1_mk_desc_q`` and compared in the next cycle with every slot and with the
+request in stage 2 of each port. Each miss-queue entry, the entry being
+allocated and the request on ``mreq`` compare the live descriptor of the
+current cycle.
+
+A fill is written only when its ``RREC_AO`` flag is clear and its miss-queue
+entry is unmarked, and the epoch rule of Fills still applies to it. A marked
+fill is checked against every waiting slot and answers them as an unmarked
+one would. A slot that fails its check replays with its mark, and a fill
+that the epoch rule drops is asked for again with the entry's mark kept. A
+marked slot that replays after its entry was filled, after a fault of
+another class or while it waits for a free entry therefore allocates a
+marked entry, and the walk it causes writes nothing either.
 
 Errors
 ------
@@ -301,8 +369,8 @@ A hit is answered in cycle 2. A miss is answered within
 as the interface specification gives it (section Answer time). ``T_L2``
 counts from the first cycle of ``mreq_valid`` to ``fill_valid``. The rules
 below give ``T_L1`` and ``R_L1``. They assume no invalidation and no corrupt
-entry, because each dropped fill, each hit dropped by a descriptor and each
-entry cleared by a check can add one L2 request.
+entry, because each dropped or killed fill, each hit dropped by a descriptor
+and each entry cleared by a check can add one L2 request.
 
 .. list-table::
    :header-rows: 1
@@ -380,7 +448,12 @@ latency, withdraws some notices and edits the tables before each invalidation.
 Every response is compared with the model's own walk of that request. A
 translation must come from a table generation no older than the last
 invalidation completed before the lookup was accepted. A store in nested mode
-must only be translated after a store walk set the dirty bit. Every test also
+must only be translated after a store walk set the dirty bit. The model
+sets ``RREC_AO`` on the result of every marked miss request and, in the
+random tests, on 2 % of the others. It keeps every descriptor that retires a
+context, and checks at every array write that no such descriptor has met
+the written request since its miss-queue entry was allocated, except one of
+the fill cycle itself, which must kill the fill. Every test also
 measures ``H`` and ``T_L2`` (from the first cycle of ``mreq_valid`` to the
 fill) and fails if a lookup that met no descriptor, dropped fill, error event
 or bit flip took longer than the bound of Answer bound computed from them.
@@ -395,7 +468,25 @@ checks that at most one entry is selected and that no two sound entries can
 both hit one lookup. ``pst_l1_slots_sva`` numbers the slots in acceptance
 order and checks that no replay passes an older slot in replay state.
 ``pst_l1_missq_sva`` checks that an entry in send state is passed by at most
-seven others. The answer limit of ``pst_l1tlb_sva`` is the define
+seven others. ``pst_l1tlb_sva`` also checks the mark:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Fails on
+   * - ``a_l1_no_marked_write``
+     - An array write from a marked miss-queue entry or from a fill with
+       ``RREC_AO`` set
+   * - ``a_mreq_marked``
+     - A request on ``mreq`` without the mark while its miss-queue entry is
+       marked
+   * - ``a_mreq_hold``
+     - A held miss request that changes before acceptance. Only its mark
+       bit may change, and only from 0 to 1
+
+The answer limit of ``pst_l1tlb_sva`` is the define
 ``PST_L1_ANSWER_BOUND``, which this testbench sets to 8,192 cycles because its
 model answers every miss request in a known time. At the top level it is
 left at 0 (no limit), and the answer-time monitor checks the bound of the
@@ -452,6 +543,27 @@ hold a lookup for longer.
      - A supervisor lookup merged behind a user lookup that faults, followed
        by a stream of user lookups to the same supervisor-only page. It must
        be translated after exactly one supervisor miss request.
+   * - ``l1_mark_slots``
+     - Descriptors that retire the context of pending slots and miss-queue
+       entries, around the slots' replays, allocations and joins: every
+       request sent for a marked slot carries the mark, and no fill of a
+       marked request is written
+   * - ``l1_mark_send``, ``l1_mark_send_itlb``
+     - A retiring descriptor one cycle before, in and one cycle after the
+       cycle in which the crossbar accepts a miss request, and an unrelated
+       descriptor, on the DTLB and on the ITLB. The request must carry the
+       mark when the descriptor came before or in its acceptance cycle, and
+       must not when it came one cycle later. In all three cases every
+       request sent again carries the mark and the fill is not written.
+       After the unrelated descriptor the request is unmarked and its fill
+       is written.
+   * - ``l1_fill_desc``
+     - A held fill with three waiting lookups and a stream of lookups to its
+       page, met by a covering descriptor one cycle before, in, and one and
+       two cycles after the fill cycle, and by one that does not cover it in
+       the fill cycle. A covered fill answers no waiter and is asked for
+       again, no entry keeps the covered translation, and a fill that stands
+       answers its first waiter in the next cycle.
 
 The following figures are measured by ``make test`` in the directed tests.
 
@@ -474,44 +586,22 @@ The following figures are measured by ``make test`` in the directed tests.
      - 9
      - 9
 
-The random tests report the longest answer of a lookup that met no
+The random tests print the longest answer of a lookup that met no
 invalidation or error, with the bound of Answer bound computed from the
-``H`` and ``T_L2`` they measured (``make test FILTER=l1tlb_``, in cycles).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - ``H``
-     - ``T_L2``
-     - Longest answer
-     - Bound
-   * - ``l1tlb_itlb_random``
-     - 7
-     - 104
-     - 104
-     - 381
-   * - ``l1tlb_itlb_random_hot``
-     - 6
-     - 104
-     - 164
-     - 365
-   * - ``l1tlb_dtlb_random``
-     - 6
-     - 102
-     - 119
-     - 1,405
-   * - ``l1tlb_dtlb_random_hot``
-     - 7
-     - 106
-     - 176
-     - 1,501
+``H`` and ``T_L2`` that they measured (``make test FILTER=l1tlb_``, in
+cycles). They also print how many miss requests were marked, how many fills
+were answer-only or killed, how many array writes were checked, and how many
+marked slots joined an unmarked entry. The figures of release 1.0 were
+measured before the answer-only mark and are not repeated here. Take the
+current ones from that command.
 
 Synthesis
 ---------
 
 The figures below come from ``syn/synth.sh l1tlb`` (DTLB) and
-``syn/synth.sh itlb`` (ITLB) at the slow corner on the unplaced netlist. A
+``syn/synth.sh itlb`` (ITLB) at the slow corner on the unplaced netlist, on
+L1 RTL from before the answer-only mark and the registered fill kill. They
+have not been taken again since. A
 path counts as failing below 222 ps of slack, a tenth of the period, because
 the netlist carries no wire delay. The netlist keeps the array, the pending
 slots and the miss queue as modules of their own.
@@ -539,8 +629,11 @@ The worst path of the DTLB runs from the slot states through the count of
 waiting replays and the allocation in stage 2 into the miss request register.
 The worst path of the ITLB runs from ``notice_mqid`` through the notice block,
 the acceptance and the stage-1 port select into the error address register,
-and the same path is the second worst in the DTLB (406.3 ps). The descriptor
-match reaches only the response valid, the slot state and the array clears.
+and the same path is the second worst in the DTLB (406.3 ps). In that RTL
+the descriptor match reached only the response valid, the slot state and
+the array clears. It now also reaches the mark compares of the miss-queue
+entries, the mark bit of ``mreq`` and the fill-kill register, and the slot
+compares take the registered descriptor.
 
 Corner cases
 ------------

@@ -24,6 +24,12 @@ credits. The slice returns a credit with ``sreq_credit`` each time it removes
 a request from its input queue. The request reaches the slice one cycle after
 it was taken, as a registered ``sreq_valid`` pulse.
 
+A request stays in the request register for exactly one cycle, the cycle
+in which the slice takes it, so the register needs no crossed-bit flop. The
+crossbar ORs that cycle's ``sdn_bc_valid`` into the mark bit of the
+``MREQ`` record on ``sreq``, whatever the descriptor. It has
+``sdn_bc_valid`` for this alone (see Answer-only requests below).
+
 Return path
 ~~~~~~~~~~~
 
@@ -352,6 +358,52 @@ entry carries the older epoch.
 ``old_fill`` is high while a lookup in S1 or S2, the S3 return, or an MSHR
 holding a translation carries an epoch different from the slice's epoch.
 
+Answer-only requests
+~~~~~~~~~~~~~~~~~~~~
+
+A request whose context a descriptor retired while it was outstanding
+carries the answer-only mark (``MREQ_MARK_LSB``). The slice answers it but
+never writes its result into the array.
+
+A request keeps a sticky crossed bit in every input-queue slot
+(``l2_inq_mark_q``). Any broadcast descriptor sets the bit of every slot,
+and an arriving request loads its own mark ORed with the broadcast of its
+arrival cycle. Stages S0 to S3 carry the crossed bit in the request's mark
+field, and each of them ORs in the broadcast of the cycle in which it holds
+the request, because the next holder takes the request at the end of that
+cycle. The request that S3 presents to the MSHRs also has that cycle's
+broadcast ORed in, so the MSHR or park entry that takes it takes its mark
+and every crossed bit. A request that was in flight during any descriptor is
+thus marked whether or not the descriptor retired its context, and it costs
+one more walk. An epoch stamp cannot replace the bit, because a request sent
+in the second descriptor's cycle of a batch already carries the new epoch,
+and a request held in the input queue while eight batches pass sees the
+3-bit epoch wrap.
+
+Each MSHR keeps its mark in ``ms_mark_q`` and each park slot in
+``rp_mark_q``. Both compare every descriptor with their request's context by
+``pst_inv_marks`` while they hold it, and both take the mark of the S3
+request when the MSHR is allocated or the miss is pushed into the park
+queue. A walk result with ``RREC_AO`` set also marks its MSHR.
+
+A marked MSHR closes to merges and drops its pending fill, whatever its
+epoch. It never becomes a candidate for the fill write or opens a fill
+window, and it forwards every result with ``RREC_AO`` set. Its waiters are
+answered as with any result. The walk request carries the MSHR's mark ORed
+with the MSHR's match in the cycle in which the walker takes it, and a walk
+sent again after the epoch check dropped a result keeps the mark.
+
+A marked miss merges into no MSHR and joins no fill window, because the
+MSHR it met would write the result. It takes an MSHR of its own. When a
+window of its key would otherwise take it, it parks until the window ends
+and then reads the written entry. A marked head of the park queue never
+takes the shortcut of entering S0 for an MSHR of its key.
+
+A marked MSHR no longer counts as a writer for the no-fill rule of
+`Misses`_, except for a page that it wrote before it was marked, which
+counts until its settle window ends. This keeps two ways from holding one
+tag while a new MSHR of the same tag may write. Hits are unchanged.
+
 Parity and scrub
 ~~~~~~~~~~~~~~~~
 
@@ -452,6 +504,44 @@ stage-1 root, global bit and VPN). It is bound in the slice testbenches and in
 the top-level testbench. The round-robin arbiter ``pst_rr_arb`` is checked on
 its own in ``dv/unit/arb``.
 
+The answer-only mark has its own checker, ``pst_l2_mark_sva`` in
+``dv/sva/pst_l2_dupway_sva.sv``, bound in the slice testbenches and in the
+top-level testbench. It keeps its own mark for every request, by source TLB
+and miss-queue ID, and for every MSHR, from the slice's ports and the S3
+decisions alone. Any broadcast marks a request on its way from ``sreq`` or
+from the park queue to S3, and a descriptor that retires a request's
+context marks it while it is parked or held in an MSHR.
+``pst_l2_mshr_sva`` checks the MSHRs' own mark bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - Assertion
+     - Checker
+     - Fails on
+   * - ``a_l2_no_marked_write``
+     - ``pst_l2_mark_sva``
+     - An array write from an MSHR that the checker holds marked, or of a
+       walk result with ``RREC_AO`` set
+   * - ``a_l2_wreq_mark``
+     - ``pst_l2_mark_sva``
+     - A walk request taken without the mark for an MSHR that the checker
+       holds marked
+   * - ``a_l2_fwd_ao``
+     - ``pst_l2_mark_sva``
+     - A forward of a marked MSHR without ``RREC_AO``
+   * - ``a_fwd_ao``
+     - ``pst_l2_mshr_sva``
+     - A forward whose ``RREC_AO`` differs from the OR of the walk result's
+       flag and the MSHR's mark
+   * - ``a_marked_closed``
+     - ``pst_l2_mshr_sva``
+     - A valid marked MSHR that is open to merges or holds a pending fill
+   * - ``a_no_marked_merge``
+     - ``pst_l2_mshr_sva``
+     - A merge of a marked miss, or a merge into a marked MSHR
+
 .. list-table::
    :header-rows: 1
 
@@ -519,6 +609,15 @@ its own in ``dv/unit/arb``.
        sweep) met by a fill into the cleared way at offsets around it: the
        cleared word gone, the fill in exactly one way, no page in two ways,
        and later lookups answered from the table
+   * - ``l2slice_mark``
+     - Descriptors at every offset from before a request's send to after
+       its answer. The test fails unless descriptors met the request at all
+       14 places: arriving, in the input queue, in each of S0 to S3, parked,
+       in each of S0 to S3 as a replay, in an MSHR before its walk, at the
+       walk request's acceptance, and in an MSHR while it walks. Every
+       request is answered, a marked request's result is neither written
+       nor joined, a miss crossed by a broadcast never merges into an
+       unmarked MSHR, and a marked page is loaded again
    * - ``l2sys_random``, ``l2sys_light``, ``l2sys_layout_random``
      - The crossbar and every slice together with a behavioural walker,
        exactly one correct fill per miss, L2-hit fill latency
@@ -528,6 +627,12 @@ its own in ``dv/unit/arb``.
        mid-traffic, uncontended latency
    * - ``xbar_layout_random``, ``xbar_layout_reset``
      - The same with two cores and two slices
+   * - ``xbar_crossed``, ``xbar_layout_crossed``
+     - The random crossbar test with a broadcast in 30 % of cycles and
+       unmarked misses, at full size and with two cores and two slices.
+       Every slice request must equal the accepted miss with the mark bit
+       set exactly when ``sdn_bc_valid`` was high in its register cycle,
+       and misses must have crossed a broadcast and not crossed one
    * - ``rr_arb_random``, ``rr_arb_random_seed2``, ``rr_arb_long``
      - ``pst_rr_arb`` alone at 16, 8, 5, 3, 2 and 1 requesters: every pick
        against the order given under Misses, with the grant reported in the
@@ -735,6 +840,7 @@ error of its page's MSHR walks again in its own MSHR, which does not write
 the array while the first may. A miss whose context differs from a writing
 MSHR's only in the stage-2 root also walks in its own MSHR, and its
 translation is not written, so the array keeps the one made with the older
-stage-2 root. A global page filled from two contexts with different tag IDs
-is held in two ways with different tags, and a lookup that hits both uses the
-lower way.
+stage-2 root. Once ``INV_S2_VMID`` has retired the older root, that MSHR is
+marked and writes nothing either, and the page is written by a later miss. A
+global page filled from two contexts with different tag IDs is held in two
+ways with different tags, and a lookup that hits both uses the lower way.

@@ -208,13 +208,39 @@ A feature whose row names no cover point is checked by its tests alone.
        random test on the seed that first showed the case, with
        ``pst_l2_dupway_sva`` bound)
      -
-   * - A stage-2 root moved as Moving a stage-2 root requires: no
-       old-root translation after ``inv_done``, and no read of the old root
-       table after ``inv_done`` but by the lookup accepted under it, before
-       its answer
-     - ``top2_s2_root_move_clear`` (the old root table cleared before the
-       command), ``top2_s2_root_move_quiesced`` (the root moved after the
-       answer), and ``top2_s2_root_move`` (neither, a listed failure)
+   * - A stage-2 root moved by the commits and ``INV_S2_VMID`` alone, as
+       Moving a stage-2 root gives it: no old-root translation for a lookup
+       accepted after ``inv_done``, and no old-root entry left or written
+       after it
+     - ``top2_s2_root_move``, ``top2_s2_root_move_clear`` (the old root
+       table also cleared before the command), ``top2_s2_root_move_quiesced``
+       (the root moved after the answer)
+     -
+   * - A VMID given to another VM after ``INV_S2_VMID``, global guest pages
+       included
+     - ``top2_vmid_reuse``
+     -
+   * - The answer-only mark kept by replayed pending slots, slots waiting
+       for a free miss-queue entry, requests in flight between holders
+       during a batch, and walk requests taken in a descriptor's cycle
+     - ``top2_mark_store_replay``, ``top2_mark_mq_full``,
+       ``top2_mark_batch_second``, ``top2_mark_inq_hold``,
+       ``l1_mark_slots``, ``l1_mark_send``, ``l1_mark_send_itlb``,
+       ``l1_fill_desc``, ``xbar_crossed``, ``xbar_layout_crossed``,
+       ``l2slice_mark``, ``walk_mark_accept``
+     -
+   * - No L1, L2 or walk-cache write from an answer-only request
+     - ``a_l1_no_marked_write`` of ``pst_l1tlb_sva``,
+       ``a_l2_no_marked_write`` of ``pst_l2_mark_sva`` and
+       ``a_walk_no_marked_fill`` of ``pst_walk_sva``, in every test whose
+       testbench binds them, and the walker proof tasks ``fill_one`` and
+       ``fill_two`` (see Answer-only mark)
+     -
+   * - An answer-only walk uses no walk-cache entry and is answered through
+       its own roots alone
+     - ``walk_mark_nocache``, ``top2_vmid_reuse``,
+       ``a_walk_marked_nocache`` of ``pst_walk_sva`` and the proof tasks
+       ``fill_one`` and ``fill_two``
      -
    * - A clear of an L2 set that meets a fill into the cleared way keeps
        the fill and removes the cleared entry
@@ -624,6 +650,158 @@ outside the bound of the Answer time section of the specification. It
 prints one line per trial and, per command type, how many swept lookups got
 the old translation and how many commands were raised before the walk's
 first read.
+
+Answer-only mark
+----------------
+
+These tests check that a request outstanding when a descriptor retires its
+context is answered but cached nowhere (interface specification, section
+Lookups outstanding at a command). The top-level tests run on the two-core
+build, and the reference model checks every response.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and checks
+   * - ``top2_s2_root_move``
+     - A VM's stage-2 root is moved on both cores while a cold nested walk
+       of that VMID is in flight, at points over the whole walk, by the
+       commits and ``INV_S2_VMID`` alone. After ``inv_done`` every lookup
+       under the new root must return the new root's frame, also through a
+       second guest page that only the walk caches hold. The lookup accepted
+       before the commit may return either root's frame.
+   * - ``top2_vmid_reuse``
+     - One VMID given to a chain of 13 VMs with their own guest and stage-2
+       tables, global 4 KiB and 2 MiB pages included, the last three with
+       stage 2 off. In each round the old VM has cold walks in flight, two
+       of them held at their guest leaf read, both cores leave it for host
+       native mode or a guest of another VMID, ``INV_S2_VMID`` follows, and
+       both cores commit the new VM after ``inv_done``. Every lookup of the
+       new VM and of the other context must return its own context's
+       translation. The old VM's lookups are checked against the old VM's
+       tables, which is stricter than the specification, and at least one
+       of them must be answered after a new VM lookup of its page.
+   * - ``top2_mark_store_replay``
+     - A store joins a load's miss to a clean page, ``INV_S2_VMID`` follows
+       the root move while the miss is outstanding, and the load's fill,
+       with D clear, makes the store replay after ``inv_done``. The store's
+       walk through the old root must write nothing.
+   * - ``top2_mark_mq_full``
+     - The root move with the DTLB miss queue full, so that a miss waits in
+       its slot for a free entry across the command and allocates one after
+       ``inv_done``. Its walk through the old root must write nothing.
+   * - ``top2_mark_batch_second``
+     - A root move whose ``INV_S2_VMID`` is the second descriptor of a batch
+       of two, behind an unrelated ``INV_GUEST_VA``, swept against misses
+       under the old root on core 0 so that misses leave the L1 one cycle
+       before, in and one cycle after the by-VMID descriptor. Every lookup
+       accepted after ``inv_done``, while those misses are outstanding and
+       again once the block is idle, must return the new root's frame. The
+       misses themselves may return either frame.
+   * - ``top2_mark_inq_hold``
+     - Misses under the old root held in a full slice input queue behind
+       slow walks while eight batches of one command pass, one of them
+       ``INV_S2_VMID``, so that the 3-bit epoch wraps while they wait. The
+       lookups after ``inv_done`` are checked as in
+       ``top2_mark_batch_second``.
+   * - ``walk_mark_accept``
+     - Walker unit test. One descriptor in every cycle from 6 before to 8
+       after a walk request's acceptance, of a kind that marks the walk and
+       of kinds that do not, with the request's mark clear and set, and
+       with the request held while every walk context is busy (Walker,
+       section Verification).
+   * - ``walk_mark_nocache``
+     - Walker unit test. Two stage-2 roots of one VMID that place one guest
+       root value on different pages. The walk caches hold entries of one
+       root, and walks of the other are marked by their request or by
+       ``INV_S2_VMID`` while they run, at each stage-2 leaf size. Every
+       result must equal its own root's reference walk, and each walk cache
+       must have offered a hit to a marked walk (Walker, section
+       Verification).
+   * - ``l1_mark_send``, ``l1_mark_send_itlb``
+     - L1 unit tests on the DTLB and the ITLB. A retiring descriptor one
+       cycle before, in and one cycle after a miss request's acceptance,
+       and an unrelated descriptor (L1 TLB, section Verification).
+   * - ``xbar_crossed``, ``xbar_layout_crossed``
+     - Crossbar unit tests at full size and with two cores and two slices.
+       Every slice request carries the mark exactly when a descriptor was
+       broadcast in its register cycle (Crossbar and L2 slices, section
+       Verification).
+   * - ``l1_fill_desc``
+     - L1 unit test. A covering descriptor from one cycle before to two
+       cycles after a fill's cycle, and one that does not cover it in that
+       cycle (L1 TLB, section Verification).
+   * - ``l1_mark_slots``
+     - L1 unit test. The mark of the pending slots and miss-queue entries
+       around the slots' replays, allocations and joins.
+   * - ``l2slice_mark``
+     - Slice unit test. Descriptors at every offset from before a request's
+       send to after its answer, which must meet the request at all 14
+       places from its arrival to its walk (Crossbar and L2 slices, section
+       Verification).
+
+The assertions below check the mark in every test whose testbench binds
+their checker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - Assertion
+     - Checker
+     - Fails on
+   * - ``a_l1_no_marked_write``
+     - ``pst_l1tlb_sva``
+     - An L1 array write from a marked miss-queue entry or from a fill with
+       ``RREC_AO`` set
+   * - ``a_mreq_marked``
+     - ``pst_l1tlb_sva``
+     - A miss request without the mark from a marked miss-queue entry
+   * - ``a_mreq_hold``
+     - ``pst_l1tlb_sva``
+     - A held miss request that changes before acceptance, other than its
+       mark bit rising
+   * - ``a_l2_no_marked_write``
+     - ``pst_l2_mark_sva``
+     - An L2 array write from a marked MSHR or from a walk result with
+       ``RREC_AO`` set
+   * - ``a_l2_wreq_mark``
+     - ``pst_l2_mark_sva``
+     - A walk request taken without the mark for a marked MSHR
+   * - ``a_l2_fwd_ao``
+     - ``pst_l2_mark_sva``
+     - A forward of a marked MSHR without ``RREC_AO``
+   * - ``a_fwd_ao``
+     - ``pst_l2_mshr_sva``
+     - A forward whose ``RREC_AO`` is not the OR of the walk result's flag
+       and the MSHR's mark
+   * - ``a_marked_closed``
+     - ``pst_l2_mshr_sva``
+     - A marked MSHR that is open to merges or holds a pending fill
+   * - ``a_no_marked_merge``
+     - ``pst_l2_mshr_sva``
+     - A merge of a marked miss or into a marked MSHR
+   * - ``a_walk_no_marked_fill``
+     - ``pst_walk_sva``
+     - An S1WC, S2WC or NTLB fill from a marked walk context
+   * - ``a_walk_marked_answer``
+     - ``pst_walk_sva``
+     - A walk result whose ``RREC_AO`` is not set exactly for a marked
+       context
+   * - ``a_walk_mark_stales``
+     - ``pst_walk_sva``
+     - A descriptor that marks a busy walk context without making it stale
+   * - ``a_walk_marked_nocache``
+     - ``pst_walk_sva``
+     - A walk-cache hit used by the step engine for a context that was
+       marked before it captured the answer
+
+``pst_l1tlb_sva`` is bound in the L1 unit testbench and in the two-core
+top-level build, ``pst_l2_mark_sva`` and ``pst_l2_mshr_sva`` in the slice
+testbenches, ``pst_l2_mark_sva`` also at the top level, and
+``pst_walk_sva`` in the walker testbench and at the top level.
 
 Seed sweeps
 -----------

@@ -159,8 +159,9 @@ Results and fills
 -----------------
 
 A finished walk waits for the result port, which sends one result per cycle
-from a register, with the walker's current epoch. A translation then enters
-the fill phase and sends its walk-cache fills, one per cycle per structure:
+from a register, with the walker's current epoch. A translation of an
+unmarked walk then enters the fill phase and sends its walk-cache fills, one
+per cycle per structure:
 
 .. list-table::
    :header-rows: 1
@@ -199,6 +200,43 @@ carries the flags to ``pst_adupd``.
 The walker takes the batch's epoch in the cycle after ``bc_last`` and pulses
 ``inv_ack`` in the same cycle. ``old_fill`` is high while a result or fill
 register holds a translation stamped with an older epoch.
+
+Answer-only walks
+~~~~~~~~~~~~~~~~~
+
+A walk request carries the answer-only mark in ``MREQ_MARK_LSB`` when its
+MSHR was marked. The walker compares every slice's request with the
+descriptor of the current cycle by ``pst_inv_marks`` and ORs the match into
+that request's mark, so a request taken in the cycle of a descriptor that
+retires its context is marked although it is in no context yet. The compare
+runs ahead of the grant, to keep it off the grant path.
+
+Each context keeps its mark in ``w_mark``. The flop loads the request's mark
+when the context takes a request, and any later descriptor that
+``pst_inv_marks`` matches with the context sets it. It survives every
+restart and is cleared only when the context takes its next request. A
+descriptor that marks a busy context also makes it stale, because
+``pst_inv_stales_walk`` covers every context that ``pst_inv_marks`` does.
+
+A marked walk reads and updates descriptors as any other walk does. In
+``DONE`` it goes to ``IDLE`` instead of the fill phase, so it sends no S1WC,
+S2WC or NTLB fill, and its result leaves with ``RREC_AO`` set. The
+registered mark is enough for the fill decision, because a descriptor that
+marks the walk in its ``DONE`` cycle also stales it, which holds back a
+translation. An error result is not held back by a stale flag, and it can
+leave in the same cycle as a marking descriptor, so its ``RREC_AO`` also
+takes the match of the current cycle.
+
+A marked walk also uses no walk-cache entry. The walk caches are keyed
+without the stage-2 root, so once software has retired a context they can
+hold entries made by the walks of the context that replaced it. From the
+cycle after a context is marked, every S1WC and stage-2 answer that it
+captures is taken as a miss, and the walk reads every descriptor from
+memory through its own roots. An answer captured in the marking cycle comes
+from a lookup issued before the descriptor, and the descriptor also stales
+the walk, so that attempt restarts. The lookups are still issued, so a
+marked walk finds and reports parity errors as any other walk does and
+takes as long as a cold walk.
 
 Errors and timeout
 ------------------
@@ -276,7 +314,25 @@ on both stages, and a reference walk written from the specification gives
 the expected record of every request. The checker ``pst_walk_sva`` is bound
 to the unit. Besides the port rules, it checks two rules that the control
 relies on in the fill phase: at most one context requests an S1WC fill in a
-cycle, and no context in the fill phase is stale.
+cycle, and no context in the fill phase is stale. It keeps its own mark per
+context from the ports and checks the answer-only rules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Fails on
+   * - ``a_walk_no_marked_fill``
+     - An S1WC, S2WC or NTLB fill from a marked context
+   * - ``a_walk_marked_answer``
+     - A result whose ``RREC_AO`` is not set exactly when its context is
+       marked
+   * - ``a_walk_mark_stales``
+     - A descriptor that marks a busy context without making it stale
+   * - ``a_walk_marked_nocache``
+     - A walk-cache hit that the step engine uses for a context that was
+       marked before it captured the answer
 
 .. list-table::
    :header-rows: 1
@@ -350,6 +406,26 @@ cycle, and no context in the fill phase is stale.
    * - ``walk_timeout_off``
      - ``WALK_TIMEOUT`` at 0 with one read held for 20,000 cycles: the walk
        translates and raises no event
+   * - ``walk_mark_accept``
+     - A cold nested walk with the request's mark clear and set, and one
+       descriptor in every cycle from 6 cycles before to 8 cycles after the
+       request's acceptance, or none, of four kinds: ``INV_S2_VMID`` and
+       ``INV_GUEST_PCID`` of the walk's context, ``INV_S2_VMID`` of another
+       VMID and a by-VA that only stales the walk. A second phase holds the
+       request while host walks take every context, so that it is taken in
+       the cycle in which a context frees. Each walk must return one
+       translation, with ``RREC_AO`` set exactly when the request was marked
+       or a marking descriptor came in or after the acceptance cycle. An
+       answer-only walk must fill no walk cache, and any other must fill
+       all three
+   * - ``walk_mark_nocache``
+     - Two stage-2 roots of one VMID that place one guest root value on
+       different pages, with 4 KiB, 2 MiB and 1 GiB stage-2 leaves. The
+       walk caches are filled through one root, and walks of the other are
+       marked by their request or by ``INV_S2_VMID`` while they run. Every
+       result must equal the reference walk of its own root, and each of
+       the S1WC, the S2WC and the NTLB must have offered a hit to a marked
+       walk
    * - ``walk_table_attrs``
      - U clear and NX set in every guest table descriptor, and guest table
        pages inside one 2 MiB or 1 GiB stage-2 block
@@ -372,8 +448,9 @@ Exactly-once proof
 ``formal/walk/pst_walk.sby`` (one slice) and ``pst_walk_two.sby`` (two
 slices) prove with SymbiYosys, without a depth bound, that the walker
 gives no result without a waiting request and at most one result per
-request, and that it answers every request within the bound of the
-specification. The harness
+request, that it answers every request within the bound of the
+specification, and that a marked walk fills no walk cache and uses no
+walk-cache hit. The harness
 ``pst_walk_formal.sv`` builds ``pst_walk`` with two walk contexts and one or
 two slices. The memory port and the update engine answer after any number of
 cycles or never, and the walk caches answer in their fixed ``PWC_LAT``
@@ -408,7 +485,8 @@ steer a walk and ties the others to zero:
      - Free bits
    * - ``wreq``
      - MSHR ID bit 0 (IDs 0 and 1), VPN bits 0 and 18, access type, user,
-       core bit 0, mode, VMID bit 0, tag ID bit 0 and bit 0 of each root
+       core bit 0, mode, VMID bit 0, tag ID bit 0, bit 0 of each root and
+       the mark bit, 14 bits in all
    * - ``rd_rsp_data``
      - Bits 11:0, 13, 21, 48 and 63, which reach every flag, a misaligned
        large leaf, a reserved bit and NX
@@ -444,6 +522,15 @@ Each task asserts its own property and the four invariants below:
    * - ``bound_one``, ``bound_two``
      - ``a_walk_bound``: one request, picked freely at its acceptance, is
        answered within the bound below
+   * - ``fill_one``, ``fill_two``
+     - ``a_walk_no_marked_fill``: no S1WC, S2WC or NTLB fill from a marked
+       context, and ``a_walk_marked_nocache``: the step engine uses no
+       walk-cache hit that a context captured after it was marked. The
+       walk-cache answers are free, so every hit that a marked walk could
+       be offered is covered. The harness follows the mark of every context
+       from the ports, and the invariant ``a_walk_mark`` states that the
+       walker's ``w_mark`` of every busy context equals it and that no
+       marked context is in the fill phase
 
 The answer bound is the one of the specification (section Walk timeout). A
 request is answered within ``WALK_TIMEOUT + T_end`` cycles of its acceptance,
@@ -526,8 +613,9 @@ free values (``setundef -anyseq``) so that pdr can take the design.
 
 ``reach_one`` (``mode cover``, depth 24) shows that the assumptions leave
 the interesting cases open. On the watched walk it reaches a read, an
-update, ``CHANGED``, ``ABORTED``, a cancel, a translation result and a
-result after a stale descriptor.
+update, ``CHANGED``, ``ABORTED``, a cancel, a translation result, a result
+after a stale descriptor and, with ``c_walk_marked_answer``, a translation
+returned with ``RREC_AO`` set.
 
 Runs
 ^^^^
@@ -583,6 +671,11 @@ seconds for the proofs and 63 seconds for ``reach_one``. The times of each
 task in that run were not recorded. That run was made on a copy of the
 RTL of that time with ``PWC_LAT`` set to 3, before a later change of form to
 the harness, which moved its request cut loop into a block.
+
+The tasks ``fill_one`` and ``fill_two``, the free mark bit of the request
+and the cover ``c_walk_marked_answer`` came with the answer-only mark, after
+the runs above, so no times are given for them here. ``make formal`` runs
+them with the other tasks of their files.
 
 The proofs were also run against planted bugs, each applied to a copy of the
 walker RTL and never to the product. These are deliberate test bugs. The
@@ -735,6 +828,11 @@ so a later stage-2 walk of the same walk cannot use an earlier one. With
 60-cycle memory the reads of such a walk alone take 1,440 cycles. A walk
 that ends with ``TIMEOUT`` fills nothing, so a ``WALK_TIMEOUT`` below the
 length of a cold walk makes every later cold nested walk time out as well.
+A marked walk is such a cold walk whatever the walk caches hold, so every
+walk outstanding at a command that retires its context pays up to 24 reads.
+
+The random tests never set the request's mark bit. Only ``walk_mark_accept``
+and ``walk_mark_nocache`` drive it, and the proofs leave it free.
 
 The tests do not cover an invalidation storm that keeps restarting one
 walk, and the random tests end in a fault for about 60 percent of their

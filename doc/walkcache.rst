@@ -123,6 +123,13 @@ miss from that structure.
 Fills and replacement
 ---------------------
 
+The walker sends fills only from walks that no descriptor has made
+answer-only, and it takes every answer to a marked walk's lookup as a miss
+(Walker, section Answer-only walks). A marked walk still issues its
+lookups, so the structures answer them, check parity and clear a corrupt
+entry as for any other lookup. The walk caches themselves take no part in
+the mark.
+
 Each structure accepts one fill per cycle. A fill is kept when
 ``pst_epoch_accept`` is true for its epoch, the current epoch, whether the
 last batch held one descriptor, and whether that descriptor covers the fill
