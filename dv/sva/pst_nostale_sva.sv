@@ -7,10 +7,11 @@ module pst_nostale_sva #(
     input logic rst_n,
     input logic req_valid,
     input logic req_ready,
-    input logic [146:0] req,
+    input logic [147:0] req,
     input logic fill_valid,
     input logic [2:0] fill_id,
-    input logic [109:0] fill_rec,
+    input logic [110:0] fill_rec,
+    input logic fill_kill,
     input logic sdn_bc_valid,
     input logic [67:0] sdn_bc_desc,
     input logic [2:0] sdn_bc_epoch,
@@ -22,6 +23,13 @@ module pst_nostale_sva #(
 
   localparam NUM_IDS = 8;
   localparam BATCH_MAX = 8;
+
+  // Stop on port widths that no longer match the records
+  initial begin
+    if ($bits(req) != WREQ_W || $bits(fill_rec) != RREC_W)
+      $fatal(1, "pst_nostale_sva: record widths %0d and %0d, expected %0d and %0d", $bits(req),
+             $bits(fill_rec), WREQ_W, RREC_W);
+  end
 
   // Receiver epoch, taken at the first descriptor of a batch
   logic [EPOCH_W-1:0] stale_epoch_q;
@@ -86,11 +94,20 @@ module pst_nostale_sva #(
   wire req_take = req_valid && req_ready;
   wire [2:0] req_id = req[MREQ_MQID_LSB+:3];
 
+  // Remember the ID of the last fill, whose late kill comes one cycle later
+  logic [2:0] stale_last_id_q;
+
+  // A fill that the L1 wrote and removes again in the next cycle, because a
+  // descriptor of its own cycle covers it, is asked again by its waiters
+  // through new misses, so its entry owes no resend.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stale_resend_q <= '0;
+      stale_last_id_q <= '0;
       for (int i = 0; i < NUM_IDS; i++) stale_req_q[i] <= '0;
     end else begin
+      stale_last_id_q <= fill_id;
+      if (fill_kill) stale_resend_q[stale_last_id_q] <= 1'b0;
       if (fill_stale) stale_resend_q[fill_id] <= 1'b1;
       if (req_take) begin
         stale_req_q[req_id] <= req;
@@ -126,6 +143,7 @@ bind pst_l1tlb pst_nostale_sva #(
     .fill_valid(fill_valid),
     .fill_id(fill_mqid),
     .fill_rec(fill_rec),
+    .fill_kill(l1_fill_kill_q),
     .sdn_bc_valid(sdn_bc_valid),
     .sdn_bc_desc(sdn_bc_desc),
     .sdn_bc_epoch(sdn_bc_epoch),
@@ -143,6 +161,7 @@ bind pst_l2slice pst_nostale_sva #(
     .fill_valid(wrsp_valid),
     .fill_id(wrsp_mshr),
     .fill_rec(wrsp_rec),
+    .fill_kill(1'b0),
     .sdn_bc_valid(sdn_bc_valid),
     .sdn_bc_desc(sdn_bc_desc),
     .sdn_bc_epoch(sdn_bc_epoch),
