@@ -8,11 +8,13 @@ feature and known weakness, with its reason.
 Check results
 -------------
 
-The rows marked "this tree" come from one ``.ci/run`` of a clean clone of
-this tree (commit 1c6712b, whose later commits change documents only) with
-an empty HOME on two cores (``taskset -c 0,1``, ``nproc`` 2), while a
-layout and the netlist checks ran on other cores of the machine. Each row
-below says which tree and which run its figure is from.
+The answer-only mark changed the L1, the crossbar, the slices and the
+walker. The rows marked "this tree" come from the targets run one by one on
+a clean clone of commit c0bc2a3, whose RTL is the RTL of this tree, on the
+eight cores of the machine beside a layout, and from the reruns named in
+the row. No ``.ci/run`` of this tree was made before it was submitted, so
+no CI time of this tree is given. The rows marked "release 1.0" were not
+run again.
 
 .. list-table::
    :header-rows: 1
@@ -22,49 +24,52 @@ below says which tree and which run its figure is from.
      - result
      - command
    * - lint, both builds
-     - clean (waivers with reasons), on this tree (995 s wall, 0.8 processor-minutes)
+     - this tree: clean (waivers with reasons)
      - ``make lint``
    * - tests
-     - on this tree: 186 tests, 184 pass, and ``top2_random_dupway`` and ``top2_s2_root_move`` fail as listed in ``dv/known_failures.txt``
+     - this tree: 200 tests. In the run of commit c0bc2a3, 195 passed, ``top2_random_dupway`` failed as listed in ``dv/known_failures.txt``, and ``top_sat_pcid``, ``top2_random``, ``top2_s2_root_move`` and ``top2_s2_root_move_clear`` failed on the stale-fill checker, which did not know the L1's late fill kill. With the checker changed (commit after c0bc2a3), those four, ``top2_random_b``, ``_c``, ``_d``, ``top2_random_dupway_long`` and ``top2_s2_root_move_quiesced`` were run again and pass. The whole target has not been run on this tree after the checker change
      - ``make test``
    * - elaboration, both builds
-     - no latch, loop, undriven or multiply driven net; 198 registers without asynchronous reset, each waived with its reason in ``rtl/reset_waivers.txt``, none holding control state; on this tree (2,042 s wall, 3.1 processor-minutes)
+     - this tree: no latch, loop, undriven or multiply driven net; 198 registers without asynchronous reset, each waived with its reason in ``rtl/reset_waivers.txt``, none holding control state
      - ``make elab``
    * - proofs
-     - on this tree, all seven proof files pass (1,839 s wall and 12.1 processor-minutes on two cores beside the other targets), each task in its own SymbiYosys process: ``formal/sdn`` (shootdown, abc pdr), ``formal/nostale`` (no stale fill, abc pdr), ``formal/xbar`` (delivery, credits, fairness, return order and records, unbounded), ``formal/walk`` and ``formal/walk`` two-slice (no result without a request, at most one result and the answer bound, all unbounded by k-induction at a walk limit of 16) and ``formal/mshr`` (ownership, single answers, own page and MSHR answer bound, unbounded)
+     - this tree: all seven proof files pass, each task in its own SymbiYosys process: ``formal/sdn`` (shootdown, abc pdr), ``formal/nostale`` (no stale fill, abc pdr), ``formal/xbar`` (delivery, credits, fairness, return order and records, unbounded, with the crossed bit free), ``formal/walk`` and ``formal/walk`` two-slice (no result without a request, at most one result and the answer bound, no walk-cache fill from and no walk-cache hit used by a marked walk, all unbounded by k-induction at a walk limit of 16) and ``formal/mshr`` (ownership, single answers, own page and MSHR answer bound, unbounded)
      - ``make formal``
    * - line, branch and expression coverage of the RTL
-     - on this tree: 99.7 % lines, 99.2 % branches, 98.6 % expressions (every file above 90 %; the least lines 98.8 % and branches 96.0 % in ``pst_l2slice.v``, the least expressions 94.9 % in ``pst_ras.v``), 65 of 65 cover points hit
+     - release 1.0: 99.7 % lines, 99.2 % branches, 98.6 % expressions, 65 of 65 cover points hit. Not run on this tree
      - ``make coverage``
    * - mutation table in CI, rows 1 to 30, the drawn rows (deliberate test bugs)
-     - on this tree: 28 killed, row 16 proved equivalent by ``dv/eqy/row16.eqy`` and row 28 by ``dv/eqy/row28.sby``, none survived (55.1 processor-minutes: baselines 21.4, rows 24.5, equivalence proofs 9.2)
+     - release 1.0: 28 killed, row 16 proved equivalent by ``dv/eqy/row16.eqy`` and row 28 by ``dv/eqy/row28.sby``, none survived. Not run on this tree; every row still finds its line
      - ``make mutants``
-   * - the placed mutation rows, 31 to 77
-     - on this tree's RTL, 46 rows: 45 killed, row 57 proved equivalent by ``dv/eqy/row57.eqy``, none survived. ``scripts/mutants.py run --rows 31-77 --jobs 2`` (86.7 processor-minutes beside a layout) ran before the arbiter testbench, so row 48 survived its old test ``l2slice_starve``; ``scripts/mutants.py run --rows 48`` then killed it with ``rr_arb_random``. Rows 68 to 76 were killed again on this tree's RTL by the walker and MSHR proofs and ``l2slice_starve``, in a ``make mutants`` run that still held them. The whole table has not been run as one ``make mutants-all``
+   * - the placed mutation rows on the answer-only mark, 78 to 87
+     - this tree: 9 killed by their tests (``l1_mark_send``, ``l2slice_mark``, ``walk_mark_accept``, ``walk_mark_nocache``, ``xbar_crossed``); row 79 survived ``l1_mark_slots`` and is waived in ``dv/mutants_survivors.txt`` with its reason. ``scripts/mutants.py run --rows 78-87 --jobs 2``
+     - ``make mutants-all`` (outside CI)
+   * - the other placed mutation rows, 31 to 77 and 88 to 89
+     - release 1.0 for rows 31 to 77 (45 killed, row 57 proved equivalent by ``dv/eqy/row57.eqy``). Rows 40 and 45 left the table, because the answer-only mark changed their lines, and rows 88 and 89 were placed on the new lines. The whole table has not been run as one ``make mutants-all``
      - ``make mutants-all`` (outside CI)
    * - CI wall time, two cores
-     - on this tree: 127.9 minutes (7,673 s) and 161.0 processor-minutes on ``taskset -c 0,1`` with ``nproc`` 2, all six targets passing: test 7,666 s (89.6), mutants 2,880 s (55.3), elab 2,042 s (3.1), formal 1,839 s (12.1), lint 995 s (0.8), coverage 7 s (0.1). The target is 80 minutes and the limit 120, so both are missed (see Verification)
+     - release 1.0: 127.9 minutes (7,673 s) and 161.0 processor-minutes on ``taskset -c 0,1`` beside a layout, over the 80-minute target and the 120-minute limit; a clean-clone two-core run of the release 1.0 tree on an idle machine took 37.4 minutes and 74.5 processor-minutes. Not measured on this tree
      - ``.ci/run``
    * - slow-corner timing of the two-core build, unplaced
-     - on this tree's RTL: 879,642 cells; setup met, worst slack 230.0 ps, no endpoint under the 222 ps margin; worst path between units 555.5 ps
+     - release 1.0: 879,642 cells; setup met, worst slack 230.0 ps, no endpoint under the 222 ps margin; worst path between units 555.5 ps. Not run on this tree
      - ``make synth`` (outside CI), see Synthesis and layout, section Two-core build
    * - slow-corner timing, unplaced, every unit at layout size
      - every unit met the 222 ps margin on earlier RTL; the least was ``pst_pwc`` with 226.7 ps. Not rerun on this tree
      - ``syn/synth.sh <unit>``, see Synthesis and layout, section Results
    * - layout, unit by unit at reduced sizes
-     - ``sdn``, ``axi``, ``csr``, ``xbar``, ``ras``, ``adupd``, ``pwc``, ``itlb`` and ``walk`` pass at both corners on this tree's RTL of each unit (README table); ``l1tlb`` did not finish detailed routing and ``l2slice`` stopped after global routing, each after two attempts
+     - ``sdn``, ``axi``, ``csr``, ``ras``, ``adupd`` and ``pwc`` pass at both corners on this tree's RTL of each unit, ``xbar``, ``itlb`` and ``walk`` on their release 1.0 RTL (README table). ``l1tlb`` has no finished layout: on the L1 RTL with the late fill kill but before the mark, it reached global routing with 60,611 cells, 8,056.3 um2, 39.9 ps setup and 5.2 ps hold slack at WC, and its detailed route with two threads was killed by the kernel at 13.3 GB after 44 minutes, in its first iteration, while the tests of the mark ran beside it. ``l2slice`` stopped after global routing in release 1.0
      - ``syn/pnr.sh <unit>`` (``make pnr``)
    * - reset of the netlist from X in Icarus
-     - on this tree: passed, 2,665 checks on the two-core netlist of 673,753 cells (1,306 s of synthesis, 6.2 GB peak in the Icarus compile). A copy of an earlier tree's netlist with one flop's reset removed failed it
+     - release 1.0: passed, 2,665 checks on the two-core netlist of 673,753 cells. Not run on this tree
      - ``make netlist-reset`` (outside CI)
    * - two-core smoke test on the netlist
-     - on this tree: passed, 10 lookups answered and checked by the model, in one run of the target (Verilator step 450 s at 4.2 GB, clang compile 291 s, run 6.7 s). A copy of the netlist with ``lk_rsp_pa[14]`` inverted (a deliberate test bug) failed it with 3 wrong answers
+     - release 1.0: passed, 10 lookups answered and checked by the model. Not run on this tree
      - ``make netlist-test`` (outside CI)
    * - protocol models
-     - on this tree, 34 of 34 configurations give their expected result, 28.2 processor-minutes (1,571 s) on two threads on a loaded machine; ``slice_progress`` and ``slice_rtl_progress`` check progress with lookups of one context (Protocol models)
+     - release 1.0: 34 of 34 configurations give their expected result. The models do not include the answer-only mark. Not run on this tree
      - ``make model`` (outside CI)
    * - seed sweeps of the top-level random and race tests
-     - 1,103 runs on seeds from 3001 and 576 runs on seeds from 7001 pass, on RTL before the no-fill rule on the L2 tag (Test plan, section Seed sweeps)
+     - 1,103 runs on seeds from 3001 and 576 runs on seeds from 7001 pass, on RTL before the no-fill rule on the L2 tag (Test plan, section Seed sweeps). Not run on this tree
      - ``scripts/seed_sweep.sh`` (outside CI)
 
 Known issues
@@ -140,11 +145,15 @@ Timing, synthesis and layout
   machine. After global routing its setup slack at WC was only 11.7 ps, on
   the path from the broadcast descriptor input ``sdn_bc_desc`` into an L1
   slot's answer register, so routed parasitics may turn it negative.
-  Both attempts were on the L1 RTL before the answer-only mark
+  Both attempts were on the L1 RTL before the late fill kill
   (``syn/pnr.sh l1tlb``). The fill check now registers its verdict on a
   descriptor of the fill cycle and applies it in the next cycle (L1 TLB,
-  section Fills), which takes the descriptor off this path, but no layout
-  or synthesis of the L1 has been run on that RTL.
+  section Fills), which takes the descriptor off this path. A third attempt,
+  on that RTL before the answer-only mark, had 60,611 cells and 39.9 ps of
+  setup slack at WC after global routing; its detailed route with two
+  threads reached 13.3 GB and was killed by the kernel for memory in its
+  first iteration, while tests ran beside it. No layout or synthesis of the
+  L1 with the mark has been run.
 - ``l2slice`` has no finished layout (``syn/pnr.sh l2slice``). Its best
   attempt reached global routing with 65,696 cells and 139.7 ps of setup
   slack at WC, and then waited for the 20.7 GB that its detailed route
@@ -246,6 +255,18 @@ Design
 - A miss in the fill window that fails the held translation's permission
   check (a store to a clean page, say) walks without writing, so a later
   store pays one more walk.
+- The random tests answer far fewer lookups than in release 1.0: 2,556 to
+  4,396 per run of ``top_random``, ``_b``, ``_c`` and ``_d`` (19,848 to 49,145
+  before) and 21,384 to 39,206 per run of ``top2_random``, ``_b``, ``_c``
+  and ``_d`` (52,101 to 90,311 before), from ``make test``. Their table
+  edits issue ``INV_S2_VMID``, PCID and ASID flushes every few hundred
+  cycles, and every miss outstanding at one of them, or crossing the
+  crossbar or a slice pipeline during any descriptor, is answered without
+  being cached and is walked cold. In a copy of the RTL whose crossed bits
+  were set only by the five types that can mark, ``top_random_b`` and
+  ``top_random`` answered 6,234 and 6,263 lookups (2,652 and 4,396 here),
+  so the crossed bits are part of the loss and the coarse marks the rest.
+  No target covers this load. The performance targets hold.
 - A miss that is outstanding while a command retires its context is
   answered but cached nowhere, so its page is walked again on its next miss.
   The mark compares the mode, VMID and tag ID only, so a PCID, ASID or
@@ -340,6 +361,14 @@ Verification
   unmarked entries`` that the L1 random tests print was 0 in every random
   test in the runs made for the answer-only mark, so a fault in that OR is
   likely to go undetected.
+- No test checks that the fill of a replayed, unmarked L1 lookup is
+  written. Mutation row 79, which marks every replay, survives and is
+  waived for that reason.
+- A DTLB or ITLB port has one free pending slot less in the cycle after a
+  direct answer, because the slot stays sent for a cycle so that the late
+  fill kill can take the answer back.
+- The protocol models of ``make model`` do not include the answer-only mark
+  or the late fill kill.
 - The walker's random tests never set the request's mark bit. Only
   ``walk_mark_accept`` and ``walk_mark_nocache`` drive it, and the walker
   proofs leave it free.

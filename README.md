@@ -7,7 +7,7 @@ mode with nested x86-64 guest tables over a four-level host stage 2, and in
 guest mode with stage 2 off. It is written in Verilog-2005 and runs on one
 clock (450 MHz target in ASAP7) and one active-low asynchronous reset.
 
-This is release 1.0. The figures below come from runs of this tree.
+This is release 1.0 with the answer-only mark. The figures below come from runs of this tree.
 
 ```
  lookup ports (3 per core)                        invalidation ports
@@ -68,6 +68,9 @@ This is release 1.0. The figures below come from runs of this tree.
 - An AXI4 master with 16 IDs, exclusive pairs and poison containment.
 - A broadcast shootdown of the eight invalidation types, batched under one
   epoch advance, with stale-walk marking and a gate on old fills.
+- An answer-only mark on every request outstanding at a command that
+  retires its context, so a stage-2 root moves, and a VMID, PCID or ASID is
+  reused, with the covering invalidation alone.
 - RAS: parity on every TLB and walk-cache array, walk timeout, poisoned
   reads, retry exhaustion, an error log, counters and a level interrupt.
 - An APB4 register block with per-core contexts, shadow registers and an
@@ -117,17 +120,22 @@ cores, 4 slices, 8 walkers).
 | single-page invalidation, every lookup port busy, walks in flight | 48 cycles | 9 cycles | `top_perf_inv` |
 | eight INVLPGs issued in one cycle | 48 cycles | 16 cycles | `top_perf_inv` |
 | nested walks per 100 cycles, walker alone | 4 | 5.24 | `walk_perf` |
-| worst lookup answer time, every port missing on faulting and slow pages | the bound of the specification | 39,181 cycles (bound 12,299,893) | `top_bound_stress` |
-| the same with a walk limit of 2,000 cycles | the bound of the specification | 9,131 cycles | `top_bound_stress_b` |
-| answers of the full-size random test, per run of about 85,000 cycles | none | 19,848 to 49,145 | `top_random`, `_b`, `_c`, `_d` |
-| answers of the two-core random test, per run of about 200,000 cycles | none | 52,101 to 90,311 | `top2_random`, `_b`, `_c`, `_d` |
+| worst lookup answer time, every port missing on faulting and slow pages | the bound of the specification | 42,175 cycles (bound 12,299,893) | `top_bound_stress` |
+| the same with a walk limit of 2,000 cycles | the bound of the specification | 9,784 cycles | `top_bound_stress_b` |
+| answers of the full-size random test, per run of about 85,000 cycles | none | 2,556 to 4,396 | `top_random`, `_b`, `_c`, `_d` |
+| answers of the two-core random test, per run of about 200,000 cycles | none | 21,384 to 39,206 | `top2_random`, `_b`, `_c`, `_d` |
 
 The walk figures are measured with the accessed bits and access flags of the
 benchmark's tables set in advance, as the interface specification states
 (section Performance targets), so those
 walks issue no updates. With those bits clear, so that walks issue hardware
-updates, `top_perf_walk` measures 1.63 walks per 100 cycles. That is not the
+updates, `top_perf_walk` measures 1.58 walks per 100 cycles. That is not the
 target's condition.
+
+The random tests answer far fewer lookups than in release 1.0 (19,848 to
+49,145 and 52,101 to 90,311), because their table edits issue context-wide
+flushes every few hundred cycles, and every miss outstanding at such a
+flush is answered without being cached (Known issues).
 
 Unit layouts, each a separate top at the parameters given, from
 `syn/config.mk` and `syn/constraint.sdc` (slack in ps, WC the slow corner,
@@ -146,10 +154,13 @@ BC the fast corner, all routed with no DRC or antenna violation):
 | `walk` | `NUM_SLICES=2`, `NUM_WALKERS=2` | 40,991 | 5,330.0 | 278.8 | 31.7 | 710.2 | 1.1 |
 
 Each row is measured by `syn/pnr.sh <unit>`, which `make pnr` runs for
-every unit, on this tree's RTL of that unit. `l1tlb` (the DTLB with both
-ports) and `l2slice` have no finished layout, because their detailed routes
-need most or all of this machine's 23 GB (Synthesis and layout, section
-Layout results).
+every unit. The rows of `sdn`, `axi`, `csr`, `ras`, `adupd` and `pwc`
+are of this tree's RTL of that unit. The `xbar`, `walk` and `itlb` rows are
+of the release 1.0 RTL of those units, before the answer-only mark and the
+L1's late fill kill, and have not been run again. `l1tlb` (the
+DTLB with both ports) and `l2slice` have no finished layout, because their
+detailed routes need most or all of this machine's 23 GB (Synthesis and
+layout, section Layout results).
 
 ## Known issues
 
