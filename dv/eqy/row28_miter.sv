@@ -13,7 +13,8 @@ module pst_row28_miter (
     ret_dest,
     ret_mqid,
     ret_rec,
-    sdn_epoch
+    sdn_epoch,
+    sdn_bc_valid
 );
 
   parameter NUM_CORES = 8;
@@ -37,6 +38,7 @@ module pst_row28_miter (
   input [NUM_SLICES*MQ_ID_W-1:0] ret_mqid;
   input [NUM_SLICES*RREC_W-1:0] ret_rec;
   input [EPOCH_W-1:0] sdn_epoch;
+  input sdn_bc_valid;
 
   // Both copies see the same inputs
   wire [NUM_TLBS-1:0] gold_mreq_ready;
@@ -87,6 +89,7 @@ module pst_row28_miter (
       .fill_mqid(gold_fill_mqid),
       .fill_rec(gold_fill_rec),
       .sdn_epoch(sdn_epoch),
+      .sdn_bc_valid(sdn_bc_valid),
       .old_fill(gold_old_fill)
   );
 
@@ -116,6 +119,7 @@ module pst_row28_miter (
       .fill_mqid(gate_fill_mqid),
       .fill_rec(gate_fill_rec),
       .sdn_epoch(sdn_epoch),
+      .sdn_bc_valid(sdn_bc_valid),
       .old_fill(gate_old_fill)
   );
 
