@@ -8,13 +8,11 @@ feature and known weakness, with its reason.
 Check results
 -------------
 
-The answer-only mark changed the L1, the crossbar, the slices and the
-walker. The rows marked "this tree" come from the targets run one by one on
-a clean clone of commit c0bc2a3, whose RTL is the RTL of this tree, on the
-eight cores of the machine beside a layout, and from the reruns named in
-the row. No ``.ci/run`` of this tree was made before it was submitted, so
-no CI time of this tree is given. The rows marked "release 1.0" were not
-run again.
+The rows marked "this tree" come from one ``.ci/run`` of a clean clone of
+commit 63f64c5 with an empty HOME on the machine's eight cores, beside one
+small mutation run, and from the runs named in the row. Later commits change
+the equivalence miter of mutation row 28 and documents only. The rows marked
+"release 1.0" were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -24,22 +22,22 @@ run again.
      - result
      - command
    * - lint, both builds
-     - this tree: clean (waivers with reasons)
+     - this tree: clean (waivers with reasons), 890 s wall, 0.9 processor-minutes
      - ``make lint``
    * - tests
-     - this tree: 200 tests. In the run of commit c0bc2a3, 195 passed, ``top2_random_dupway`` failed as listed in ``dv/known_failures.txt``, and ``top_sat_pcid``, ``top2_random``, ``top2_s2_root_move`` and ``top2_s2_root_move_clear`` failed on the stale-fill checker, which did not know the L1's late fill kill. With the checker changed (commit after c0bc2a3), those four, ``top2_random_b``, ``_c``, ``_d``, ``top2_random_dupway_long`` and ``top2_s2_root_move_quiesced`` were run again and pass. The whole target has not been run on this tree after the checker change
+     - this tree: 200 tests, 199 pass and ``top2_random_dupway`` fails as listed in ``dv/known_failures.txt`` (1,880 s wall, 102.3 processor-minutes, built with coverage). Before the stale-fill checker learned the L1's late fill kill, ``top_sat_pcid``, ``top2_random``, ``top2_s2_root_move`` and ``top2_s2_root_move_clear`` failed on that checker in a run of commit c0bc2a3
      - ``make test``
    * - elaboration, both builds
-     - this tree: no latch, loop, undriven or multiply driven net; 198 registers without asynchronous reset, each waived with its reason in ``rtl/reset_waivers.txt``, none holding control state
+     - this tree: no latch, loop, undriven or multiply driven net; 198 registers without asynchronous reset, each waived with its reason in ``rtl/reset_waivers.txt``, none holding control state (1,131 s wall, 2.9 processor-minutes)
      - ``make elab``
    * - proofs
-     - this tree: all seven proof files pass, each task in its own SymbiYosys process: ``formal/sdn`` (shootdown, abc pdr), ``formal/nostale`` (no stale fill, abc pdr), ``formal/xbar`` (delivery, credits, fairness, return order and records, unbounded, with the crossed bit free), ``formal/walk`` and ``formal/walk`` two-slice (no result without a request, at most one result and the answer bound, no walk-cache fill from and no walk-cache hit used by a marked walk, all unbounded by k-induction at a walk limit of 16) and ``formal/mshr`` (ownership, single answers, own page and MSHR answer bound, unbounded)
+     - this tree: all seven proof files pass (1,190 s wall, 13.8 processor-minutes), each task in its own SymbiYosys process: ``formal/sdn`` (shootdown, abc pdr), ``formal/nostale`` (no stale fill, abc pdr), ``formal/xbar`` (delivery, credits, fairness, return order and records, unbounded, with the crossed bit free), ``formal/walk`` and ``formal/walk`` two-slice (no result without a request, at most one result and the answer bound, no walk-cache fill from and no walk-cache hit used by a marked walk, all unbounded by k-induction at a walk limit of 16) and ``formal/mshr`` (ownership, single answers, own page and MSHR answer bound, unbounded)
      - ``make formal``
    * - line, branch and expression coverage of the RTL
-     - release 1.0: 99.7 % lines, 99.2 % branches, 98.6 % expressions, 65 of 65 cover points hit. Not run on this tree
+     - this tree: 99.7 % lines, 99.2 % branches, 98.6 % expressions, 65 of 65 cover points hit
      - ``make coverage``
    * - mutation table in CI, rows 1 to 30, the drawn rows (deliberate test bugs)
-     - release 1.0: 28 killed, row 16 proved equivalent by ``dv/eqy/row16.eqy`` and row 28 by ``dv/eqy/row28.sby``, none survived. Not run on this tree; every row still finds its line
+     - this tree: 28 killed and row 16 proved equivalent by ``dv/eqy/row16.eqy``. Row 28's proof ``dv/eqy/row28.sby`` failed, because its miter left the crossbar's new broadcast input undriven, so the target failed (1,066 s wall, 94.0 processor-minutes). With the input driven, ``scripts/mutants.py run --rows 28`` proves row 28 equivalent again. The whole target has not been run again since
      - ``make mutants``
    * - the placed mutation rows on the answer-only mark, 78 to 87
      - this tree: 9 killed by their tests (``l1_mark_send``, ``l2slice_mark``, ``walk_mark_accept``, ``walk_mark_nocache``, ``xbar_crossed``); row 79 survived ``l1_mark_slots`` and is waived in ``dv/mutants_survivors.txt`` with its reason. ``scripts/mutants.py run --rows 78-87 --jobs 2``
@@ -47,8 +45,8 @@ run again.
    * - the other placed mutation rows, 31 to 77 and 88 to 89
      - release 1.0 for rows 31 to 77 (45 killed, row 57 proved equivalent by ``dv/eqy/row57.eqy``). Rows 40 and 45 left the table, because the answer-only mark changed their lines, and rows 88 and 89 were placed on the new lines. The whole table has not been run as one ``make mutants-all``
      - ``make mutants-all`` (outside CI)
-   * - CI wall time, two cores
-     - release 1.0: 127.9 minutes (7,673 s) and 161.0 processor-minutes on ``taskset -c 0,1`` beside a layout, over the 80-minute target and the 120-minute limit; a clean-clone two-core run of the release 1.0 tree on an idle machine took 37.4 minutes and 74.5 processor-minutes. Not measured on this tree
+   * - CI wall time
+     - this tree: 31.4 minutes (1,886 s) and 214 processor-minutes on eight cores, beside one small mutation run, with the mutants target failing as above. The two-core time was not measured on this tree. At 214 processor-minutes it would miss the 80-minute target on two cores, and it may miss the 120-minute limit. Release 1.0 took 37.4 minutes and 74.5 processor-minutes on an idle two-core machine
      - ``.ci/run``
    * - slow-corner timing of the two-core build, unplaced
      - release 1.0: 879,642 cells; setup met, worst slack 230.0 ps, no endpoint under the 222 ps margin; worst path between units 555.5 ps. Not run on this tree
