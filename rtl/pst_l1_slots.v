@@ -58,7 +58,7 @@ module pst_l1_slots (
   parameter NUM_PORTS = 1;
   `include "pst_defs.vh"
 
-  localparam SLOTS = 8;
+  localparam SLOTS = L1_SLOTS;
   localparam SLOT_W = 3;
   localparam NP = NUM_PORTS;
   localparam NSL = NP * SLOTS;

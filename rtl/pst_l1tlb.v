@@ -197,11 +197,8 @@ module pst_l1tlb (
   wire [MQ_N-1:0] l1_mq_mark;
   wire l1_fill_mark;
   wire [MQ_N*KEY_W-1:0] l1_mq_keys;
-  // Only the mode, VMID and tag ID of the outgoing context are compared
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [CTX_W-1:0] l1_out_ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [NP*8*CTX_W-1:0] l1_sl_ctx;
+  wire [NP*L1_SLOTS*CTX_W-1:0] l1_sl_ctx;
   wire [NP-1:0] l1_ans_pend;
   wire [NP-1:0] l1_slot_notice;
   wire [NP-1:0] l1_slot_room;
@@ -238,7 +235,7 @@ module pst_l1tlb (
   reg [INVD_W-1:0] l1_mk_desc_q;
 
   // Mark compares
-  reg [NP*8-1:0] l1_sl_match;
+  reg [NP*L1_SLOTS-1:0] l1_sl_match;
   reg [NP-1:0] l1_s2_match;
   reg [MQ_N-1:0] l1_mq_match;
   reg [NP-1:0] l1_alloc_match;
@@ -456,11 +453,8 @@ module pst_l1tlb (
           fill_global,
           fk_vpn,
           fill_gsize
-      ) || pst_inv_marks(
-          sdn_bc_desc,
-          fk_ctx[CTX_MODE_LSB+:MODE_W],
-          fk_ctx[CTX_VMID_LSB+:VMID_W],
-          fk_ctx[CTX_TAGID_LSB+:TAGID_W]
+      ) || pst_inv_marks_ctx(
+          sdn_bc_desc, fk_ctx
       ));
   end
 
@@ -484,42 +478,18 @@ module pst_l1tlb (
     integer s;
     integer p;
     integer i;
-    for (s = 0; s < NP * 8; s = s + 1) begin
-      l1_sl_match[s] = l1_mk_valid_q && pst_inv_marks(
-        l1_mk_desc_q,
-        l1_sl_ctx[s*CTX_W+CTX_MODE_LSB+:MODE_W],
-        l1_sl_ctx[s*CTX_W+CTX_VMID_LSB+:VMID_W],
-        l1_sl_ctx[s*CTX_W+CTX_TAGID_LSB+:TAGID_W]
-      );
+    for (s = 0; s < NP * L1_SLOTS; s = s + 1) begin
+      l1_sl_match[s] = l1_mk_valid_q && pst_inv_marks_ctx(l1_mk_desc_q, l1_sl_ctx[s*CTX_W+:CTX_W]);
     end
     for (p = 0; p < NP; p = p + 1) begin
-      l1_s2_match[p] = l1_mk_valid_q && pst_inv_marks(
-        l1_mk_desc_q,
-        l1_ctx_s2[p*CTX_W+CTX_MODE_LSB+:MODE_W],
-        l1_ctx_s2[p*CTX_W+CTX_VMID_LSB+:VMID_W],
-        l1_ctx_s2[p*CTX_W+CTX_TAGID_LSB+:TAGID_W]
-      );
-      l1_alloc_match[p] = sdn_bc_valid && pst_inv_marks(
-        sdn_bc_desc,
-        l1_ctx_s2[p*CTX_W+CTX_MODE_LSB+:MODE_W],
-        l1_ctx_s2[p*CTX_W+CTX_VMID_LSB+:VMID_W],
-        l1_ctx_s2[p*CTX_W+CTX_TAGID_LSB+:TAGID_W]
-      );
+      l1_s2_match[p] = l1_mk_valid_q && pst_inv_marks_ctx(l1_mk_desc_q, l1_ctx_s2[p*CTX_W+:CTX_W]);
+      l1_alloc_match[p] = sdn_bc_valid && pst_inv_marks_ctx(sdn_bc_desc, l1_ctx_s2[p*CTX_W+:CTX_W]);
     end
     for (i = 0; i < MQ_N; i = i + 1) begin
-      l1_mq_match[i] = sdn_bc_valid && pst_inv_marks(
-        sdn_bc_desc,
-        l1_mq_keys[i*KEY_W+PN_W+CTX_MODE_LSB+:MODE_W],
-        l1_mq_keys[i*KEY_W+PN_W+CTX_VMID_LSB+:VMID_W],
-        l1_mq_keys[i*KEY_W+PN_W+CTX_TAGID_LSB+:TAGID_W]
-      );
+      l1_mq_match[i] = sdn_bc_valid &&
+          pst_inv_marks_ctx(sdn_bc_desc, l1_mq_keys[i*KEY_W+PN_W+:CTX_W]);
     end
-    l1_out_match = sdn_bc_valid && pst_inv_marks(
-      sdn_bc_desc,
-      l1_out_ctx[CTX_MODE_LSB+:MODE_W],
-      l1_out_ctx[CTX_VMID_LSB+:VMID_W],
-      l1_out_ctx[CTX_TAGID_LSB+:TAGID_W]
-    );
+    l1_out_match = sdn_bc_valid && pst_inv_marks_ctx(sdn_bc_desc, l1_out_ctx);
   end
 
   // Stage 1, the acceptance cycle

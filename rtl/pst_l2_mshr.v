@@ -160,20 +160,11 @@ module pst_l2_mshr (
     integer r;
 
     for (m = 0; m < NUM_MSHRS; m = m + 1) begin
-      ms_mark_hit[m] = bc_valid && pst_inv_marks(
-        bc_desc,
-        ms_ctx_q[m][CTX_MODE_LSB+:MODE_W],
-        ms_ctx_q[m][CTX_VMID_LSB+:VMID_W],
-        ms_ctx_q[m][CTX_TAGID_LSB+:TAGID_W]
-      );
+      ms_mark_hit[m] = bc_valid && pst_inv_marks_ctx(bc_desc, ms_ctx_q[m]);
     end
     for (r = 0; r < NUM_REPLAYS; r = r + 1) begin
-      rp_mark_hit[r] = bc_valid && pst_inv_marks(
-        bc_desc,
-        rp_req_q[r][SREQ_MREQ_LSB+MREQ_CTX_LSB+CTX_MODE_LSB+:MODE_W],
-        rp_req_q[r][SREQ_MREQ_LSB+MREQ_CTX_LSB+CTX_VMID_LSB+:VMID_W],
-        rp_req_q[r][SREQ_MREQ_LSB+MREQ_CTX_LSB+CTX_TAGID_LSB+:TAGID_W]
-      );
+      rp_mark_hit[r] = bc_valid &&
+          pst_inv_marks_ctx(bc_desc, rp_req_q[r][SREQ_MREQ_LSB+MREQ_CTX_LSB+:CTX_W]);
     end
   end
 

@@ -273,12 +273,8 @@ module pst_walk (
     alloc_slice = {SLICE_ID_W{1'b0}};
     alloc_mark  = 1'b0;
     for (slice_sel = 0; slice_sel < NUM_SLICES; slice_sel = slice_sel + 1) begin
-      wreq_mark[slice_sel] = wreq[slice_sel*WREQ_W+MREQ_MARK_LSB] || (sdn_bc_valid && pst_inv_marks(
-        sdn_bc_desc,
-        wreq[slice_sel*WREQ_W+MREQ_CTX_LSB+CTX_MODE_LSB+:MODE_W],
-        wreq[slice_sel*WREQ_W+MREQ_CTX_LSB+CTX_VMID_LSB+:VMID_W],
-        wreq[slice_sel*WREQ_W+MREQ_CTX_LSB+CTX_TAGID_LSB+:TAGID_W]
-      ));
+      wreq_mark[slice_sel] = wreq[slice_sel*WREQ_W+MREQ_MARK_LSB] || (sdn_bc_valid && pst_inv_marks_ctx(
+          sdn_bc_desc, wreq[slice_sel*WREQ_W+MREQ_CTX_LSB+:CTX_W]));
       if (wreq_grant[slice_sel]) begin
         alloc_req   = alloc_req | wreq[slice_sel*WREQ_W+:WREQ_W];
         alloc_slice = alloc_slice | slice_sel[SLICE_ID_W-1:0];

@@ -289,6 +289,7 @@ localparam RAS_CNT_W = 32;
 // Queue depths shared across unit boundaries
 localparam SLICE_INQ_DEPTH = 4;
 localparam XBAR_RET_CREDITS = 4;
+localparam L1_SLOTS = 8;
 localparam DESC_W = 64;
 
 /* verilator lint_on UNUSEDPARAM */

@@ -239,6 +239,19 @@ function automatic pst_inv_marks;
   end
 endfunction
 
+// The same for a packed context record
+function automatic pst_inv_marks_ctx;
+  input [INVD_W-1:0] desc;
+  // Only the mode, VMID and tag ID of the context are compared.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [CTX_W-1:0] ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  begin
+    pst_inv_marks_ctx = pst_inv_marks(
+        desc, ctx[CTX_MODE_LSB+:MODE_W], ctx[CTX_VMID_LSB+:VMID_W], ctx[CTX_TAGID_LSB+:TAGID_W]);
+  end
+endfunction
+
 // Fill acceptance by epoch. A fill one epoch old is kept only after a
 // single-descriptor batch that does not cover it; the caller passes that
 // coverage in.
