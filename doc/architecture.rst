@@ -536,6 +536,44 @@ still hit an entry of the new VM whose tag it matches on a later L1 or L2
 lookup. A core is expected to discard such answers, because it flushes its
 pipeline when it leaves a VM.
 
+Walk cancellation
+-----------------
+
+A core that flushes its pipeline pulses ``lk_flush_valid`` with a mask of
+its lookup ports, and the lookups of those ports that are outstanding then
+are cancelled. The cancellation travels down the miss path on registered
+level signals that bypass the credited request path, so no queue can hold
+it back:
+
+#. In the flush cycle each L1 kills the masked ports' lookups in stage 1
+   and stage 2, replays included, frees their pending slots and keeps their
+   responses out of the response registers. A miss-queue entry left with no
+   live waiter is orphaned and takes no new waiter.
+#. Each L1 drives a registered vector of its orphaned entries whose request
+   is outstanding to every slice. A bit stays set until the entry's one
+   answer arrives, so a request still in the crossbar or the input queue is
+   caught when it reaches S2.
+#. A slice registers the vectors and treats every request of a set bit as
+   dead. A dead lookup at S2 is answered ``STATUS_CANCELLED`` on its
+   reserved return credit, a dead waiter gets ``STATUS_CANCELLED`` when its
+   MSHR forwards, and a dead park head replays at once. An MSHR whose
+   waiters are all dead withdraws its walk request or raises its bit of a
+   registered cancel vector to the walker, takes no merge, counts as an MSHR
+   that does not write, and frees on the walker's result.
+#. A walk context whose MSHR's cancel bit is set issues no new read or
+   exclusive pair. It drops the access it holds as at a walk timeout, so
+   accesses that hold an AXI ID follow the orphaned-ID rule, and it returns
+   one ``STATUS_CANCELLED`` result ahead of other results. A context whose
+   result has left is not cancelled.
+#. The orphaned L1 entry frees on its answer. A translation that reaches it
+   is written unless it is answer-only.
+
+The L1 register, the slice's input register and the slice's cancel
+decision take three cycles, and the walker has 13 more for its result, so
+the result of a cancelled walk leaves by cycle 16 after the flush.
+``pst_ras`` counts cancelled walks in ``CANCEL_COUNT``, and a cancellation
+raises no error class.
+
 RAS
 ---
 

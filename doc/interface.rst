@@ -183,6 +183,32 @@ The translation fields (``pa``, ``size``, ``memtype`` and ``perm``) carry
 meaning only with status OK, and the fault fields only with status FAULT or
 ERROR.
 
+Flush ports
+~~~~~~~~~~~
+
+Core ``c`` owns flush port ``c``. The port mask of core ``c`` sits at
+``lk_flush_ports[3c +: 3]``, so bit ``p`` of ``lk_flush_ports`` stands for
+lookup port ``p``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``lk_flush_valid``
+     - in
+     - 1 per core
+     - One-cycle flush of the core's lookup ports set in its mask. It has no
+       ready and no completion.
+   * - ``lk_flush_ports``
+     - in
+     - 3 per core
+     - Ports flushed: bit 0 fetch, bit 1 data 0, bit 2 data 1. Ignored
+       while ``lk_flush_valid`` is low.
+
 Invalidation ports
 ~~~~~~~~~~~~~~~~~~
 
@@ -526,7 +552,8 @@ valid is high and ready is low. You must not reuse an ID on a port while a
 request with that ID is outstanding there, and you can have up to 16
 requests outstanding per port.
 
-Every accepted request gets exactly one response on its own port. A response
+Every accepted request gets exactly one response on its own port, unless a
+flush cancels it first (see `Flushes`_). A response
 is a single cycle of ``lk_rsp_valid`` and is never back-pressured, so the
 requester must always take it. Responses to different IDs return in any
 order. A port drops ready when it cannot accept a request, for example when
@@ -681,6 +708,15 @@ not they act on the lookup's own walk, fill or hit.
    * - Invalidation or corrupt DTLB entry, data lookup only
      - ``T_L1``
      - ``9 * T_L2``
+   * - Flush of any core
+     - The three terms above
+     - As for one invalidation
+
+A flush counts for a lookup that it does not cancel when it arrives between
+the lookup's acceptance and its response. A cancelled miss keeps its L1
+miss-queue entry and its slice resources until the cancellation reaches
+them, and its answers inside the block take return slots, which the
+allowance of one invalidation covers.
 
 An invalidation can restart a walk or make a slice drop a walk result, and it
 can make the L1 TLB drop a fill or a hit of the lookup, which then needs one
@@ -697,6 +733,47 @@ For example, a data lookup that is open while two invalidations are accepted
 and one DTLB entry is found corrupt is answered within
 ``205 + 97 * T_L2 + 5 * T_L2``, where ``T_L2`` is computed with ``W`` widened
 by two ``T_walk`` per walk.
+
+Flushes
+~~~~~~~
+
+A core flushes its pipeline by pulsing ``lk_flush_valid`` for one cycle with
+a mask of its lookup ports. The flush takes effect in its own cycle, which
+this section calls cycle 0. Every lookup that was accepted on a masked port
+before cycle 0 and has not been answered by the end of cycle 0 is cancelled:
+
+- it gets no response from cycle 1 on, and
+- its ID is free on its port at once, so a lookup accepted in cycle 0 or
+  later may reuse it.
+
+A lookup accepted in cycle 0 or later is served as usual, and so is every
+lookup of a port whose mask bit is clear. A response in cycle 0 answers a
+lookup accepted before the flush, and you must take it as usual. Flushes
+in consecutive cycles are legal, and a flush of a port with nothing
+outstanding changes nothing. While ``rst_n`` is low the flush is ignored.
+
+The block stops the work that only cancelled lookups need. A walk whose
+every requester is a cancelled lookup is cancelled, and so is a walk
+request that has not started. Lookups of other ports or cores that merged
+with a cancelled lookup keep their walk and are answered as usual. A
+cancelled walk:
+
+- hands no descriptor read or exclusive pair to the memory port after
+  cycle 16, whatever the load,
+- ends within 16 cycles of the flush, and its walk context then takes new
+  work. The accesses that it handed to the memory port before then follow
+  the orphaned-ID rule of `Walk timeout`_, so their IDs stay reserved until
+  their responses return, and this orphaned-ID wait is the only part of the
+  walk that lasts longer,
+- writes no L1, L2 or walk-cache entry, and
+- sets no A, D or AF bit except by exclusive pairs whose write it had
+  queued for the bus before it was cancelled.
+
+A cancelled walk raises no RAS class. It counts once in ``CANCEL_COUNT``
+(see `RAS`_). A walk whose result has already left its walk context when the
+cancel reaches it is not cancelled. It counts as a finished walk and fills
+the walk caches as usual, but its translation is written into no L1 or L2
+entry when every lookup that waits for it is cancelled.
 
 Translation formats
 -------------------
@@ -1503,6 +1580,28 @@ that completed before the request was accepted.
    * - Parity error in an entry that an invalidation is also clearing
      - The entry is removed either way and no translation is built from it.
        The RAS event may or may not be raised.
+   * - Flush against a response of a masked port in the flush cycle
+     - The response is given and answers a lookup accepted before the flush
+       cycle. The lookup is not cancelled.
+   * - Flush against a lookup accepted in the flush cycle, with the ID of a
+       cancelled lookup
+     - The new lookup is served as usual, and it is the only lookup that
+       the ID names from cycle 1 on.
+   * - Flush against a miss merged with a lookup of another port or core
+     - The other lookup is answered as usual, and the walk runs on for it.
+       Its translation may be cached.
+   * - Flush against a walk's update pairs
+     - A pair whose exclusive write was queued before the cancel completes,
+       and its bit stays set. A pair whose read has been answered but whose
+       write has not been queued is dropped, and the pairs after it are not
+       made.
+   * - Flush against a walk timeout
+     - The walk ends once, with the timeout or the cancellation, and raises
+       the timeout's RAS class only when it ends with the timeout.
+   * - Lookup of a page whose cancelled walk is still running
+     - The lookup never joins the cancelled walk. It hits, or merges with a
+       live request of the page, or makes a request of its own, and it is
+       answered as usual.
    * - Reset against anything
      - See `Reset`_
 
@@ -1592,6 +1691,12 @@ Register map
      - RO, write subtracts
      - 0
      - [31:0] saturating count of errors of RAS class n. Any write
+       subtracts the value held in its access phase (see `RAS`_).
+   * - ``0x060``
+     - ``CANCEL_COUNT``
+     - RO, write subtracts
+     - 0
+     - [31:0] saturating count of walks cancelled by flushes. Any write
        subtracts the value held in its access phase (see `RAS`_).
 
 Core ``c`` has a block of context registers at ``0x100 + 0x40 x c``, for
@@ -1848,6 +1953,11 @@ counter held in the write's access phase. An error that was not yet in that
 value stays counted, so no error is lost to a clear. Errors lost while the
 counter was saturated are not recovered.
 
+``CANCEL_COUNT`` counts every walk that a flush cancelled (see
+`Flushes`_), with the same saturation, read and subtract rules as
+``COUNTn``. A cancellation is not an error, so it sets no ``IRQ_STATUS`` bit
+and leaves the error log alone.
+
 The error log keeps the first event (class, source, core and address) until
 you clear it, and any event that arrives while the log is valid sets the
 overflow bit instead. Several errors found in one cycle set the overflow bit
@@ -1868,7 +1978,8 @@ The block has one clock domain and one reset. While ``rst_n`` is low:
   are cleared, and all valid bits of the TLB and walk-cache arrays are
   cleared
 
-No port accepts a transfer while the block is in reset. A reset in
+No port accepts a transfer while the block is in reset, and
+``lk_flush_valid`` is ignored. A reset in
 mid-traffic abandons all outstanding lookups, invalidations, APB transfers
 and AXI transactions without a response or completion, so you must reset the
 AXI slave and the requesters together with the block.
@@ -1913,6 +2024,12 @@ a ``PERF`` line. The figures below are the targets, not results.
        ``inv_req_valid`` as cycle 0. All lookup ports of all cores request in
        each cycle and walks are in flight. The same bound holds for each of
        eight commands issued by eight cores in one cycle.
+   * - Flush stop
+     - No memory access of a cancelled walk after cycle 16
+     - Counted from the flush cycle as cycle 0, to the last address
+       handshake of a read or exclusive pair of a walk that serves only
+       cancelled lookups, under the load of the walk-throughput target on
+       the other cores. The memory takes every address at once.
 
 A core has three lookup ports, so the required load of four lookups per
 cycle per core is measured as all lookup ports busy in each cycle. The other

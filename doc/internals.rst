@@ -39,7 +39,8 @@ Packed records
      - status, combined size, guest size, global, page number, permissions,
        memory type, guest dirty, fault stage, fault level, cause, table-walk
        flag, fault IPA, epoch
-     - walk results and fills
+     - walk results and fills. The status is ``STATUS_CANCELLED`` for the
+       answer of a cancelled request inside the block
    * - ``INVD``
      - type, page, tag ID, VMID
      - invalidation descriptor
@@ -250,6 +251,123 @@ applies to the fills that it writes. A fill that the epoch rule drops is
 asked for again with the entry's mark kept. Hits of the L1 and of the L2 are
 unchanged, because the entries that they read were all written by unmarked
 requests.
+
+Cancellation
+------------
+
+A flush (``lk_flush_valid`` with ``lk_flush_ports``) cancels the lookups of
+the masked ports that are outstanding at the start of its cycle (interface
+specification, section Flushes). The cancellation travels down the miss path
+as registered level signals, never as a credited message, so it cannot be
+held up by traffic. Every signal below is low while ``rst_n`` is low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from, to
+     - meaning
+   * - ``flush_valid``, ``flush_ports``
+     - ``pst_top`` to each L1
+     - The core's flush, with the ITLB taking mask bit 0 and the DTLB bits
+       1 and 2 as its ports 0 and 1
+   * - ``mq_orphan``
+     - each L1 to every slice, ``MQ_ENTRIES`` bits per TLB
+     - Registered. Bit ``e`` is high while miss-queue entry ``e`` is
+       orphaned and its one request is still unanswered. ``pst_top`` packs
+       the vectors of all TLBs into ``l1_orphan``, with entry ``e`` of TLB
+       ``t`` at bit ``t * MQ_ENTRIES + e``.
+   * - ``wcancel``
+     - each slice to the walker, ``MSHR_SLOTS`` bits per slice
+     - Registered. Bit ``m`` is high while MSHR ``m`` cancels its walk, and
+       bits at or above ``NUM_MSHRS`` are low. In the walker, MSHR ``m`` of
+       slice ``s`` is bit ``s * MSHR_SLOTS + m``.
+   * - ``cancel_count``
+     - walker to ``pst_ras``
+     - One-cycle pulse for every ``STATUS_CANCELLED`` result that leaves the
+       walker
+   * - ``STATUS_CANCELLED``
+     - slice and walker records
+     - Status value 3 in an ``RREC``. It never reaches a lookup port.
+
+L1 TLB
+~~~~~~
+
+In the flush cycle the L1 kills the masked ports' lookups in stage 1 and in
+stage 2, replays included, frees their pending slots whatever their state,
+and keeps every response of those slots out of the response registers, so no
+response of a cancelled lookup is valid from the next cycle on. A miss-queue
+entry that is left with no live waiter is orphaned, and no miss joins it from
+then on. Its ``mq_orphan`` bit rises in the cycle after the flush at the
+latest, and only once its request has been accepted on ``mreq``. An orphaned
+entry whose request has not yet been accepted may be freed without sending
+it. An orphaned entry frees on its one answer, which is either
+``STATUS_CANCELLED`` or a result. A translation is written under the usual
+rules unless it is answer-only, and it answers nobody. Its ``mq_orphan`` bit
+is low from the cycle after the answer. A ``STATUS_CANCELLED`` fill for an
+entry that is not orphaned is a fault of the design, and the L1 checker
+flags it.
+
+Because the slice registers ``l1_orphan`` once, it sees a bit fall two cycles
+after the answer. A new request of the same entry cannot reach the slice's S2
+before the fifth cycle after that answer (allocation, ``mreq``, the crossbar
+register, the input queue and S0 and S1), so a stale bit never meets the
+entry's next request.
+
+L2 slice
+~~~~~~~~
+
+The slice registers ``l1_orphan`` on arrival. A request is dead while the
+registered bit of its TLB and miss-queue ID is high. The rule is a level, so
+a waiter, a park entry, a queued request and a request in the pipeline are
+all dead from the cycle in which the bit is seen until they are answered.
+
+- A lookup that is dead at S2, from the input queue or from the park queue,
+  is answered at once with ``STATUS_CANCELLED``, on the return credit that
+  it reserved in S0, whether it hits or misses. It takes no waiter and no
+  MSHR, and leaves the park queue.
+- A dead head of the park queue replays without waiting for a free MSHR, so
+  that it is answered.
+- When an MSHR forwards a result, every dead waiter gets
+  ``STATUS_CANCELLED`` instead, whatever its access type and privilege,
+  and a live waiter gets the result under the usual rules. A dead waiter
+  never makes the MSHR walk again.
+- An MSHR whose waiters are all dead cancels. If its walk request has not
+  been accepted, it withdraws the request and forwards
+  ``STATUS_CANCELLED`` to each waiter at once. Otherwise it raises its
+  ``wcancel`` bit and waits for the walker's one result. From the cycle
+  after it cancels it takes no merge and no fill-window join, counts as an
+  MSHR that does not write for the no-fill rule, and never writes the L2.
+  It forwards ``STATUS_CANCELLED`` to every waiter when the result arrives,
+  whatever the result is, and then frees. Its ``wcancel`` bit is low from
+  the cycle in which it frees, so a new walk request of that MSHR never
+  meets it.
+- A withdrawn walk request is the one case in which a slice lowers
+  ``wreq_valid`` before ``wreq_ready``. It falls in the cycle after the
+  MSHR cancels. A request that the walker takes in the cycle in which the
+  MSHR cancels is covered by ``wcancel`` from the next cycle.
+
+Walker
+~~~~~~
+
+A busy walk context whose slice and MSHR have their ``wcancel`` bit high is
+cancelled from that cycle on, and the flag holds until its result leaves.
+A cancelled context is offered to no read or update arbiter. A read or
+update held in the walker's request register, or taken by ``pst_axi`` or
+``pst_adupd``, is dropped with ``cancel_valid`` exactly as at a walk
+timeout, so the orphaned-ID rule applies and ``pst_adupd`` abandons a pair
+whose exclusive write it has not queued. The context sends no walk-cache
+fill and returns exactly one result, ``STATUS_CANCELLED``, through the result
+port, where cancelled results go ahead of the others. It then takes new
+work. A context whose result has already left, including one in the fill
+phase, is not cancelled and finishes as usual. A context that is both
+cancelled and expired returns ``STATUS_CANCELLED`` and raises no timeout
+event.
+
+The walker's cancel results leave within 13 cycles of the rise of
+``wcancel``, with every context cancelled at once. With the L1's register,
+the slice's input register and the slice's cancel decision, that is cycle 16
+after the flush.
 
 Error events
 ------------

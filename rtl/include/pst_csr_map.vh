@@ -20,6 +20,7 @@ localparam [11:0] REG_ERRLOG_ADDR_LO = 12'h034;
 localparam [11:0] REG_ERRLOG_ADDR_HI = 12'h038;
 localparam [11:0] REG_ERRLOG_CLEAR = 12'h03C;
 localparam [11:0] REG_COUNT_BASE = 12'h040;
+localparam [11:0] REG_CANCEL_COUNT = 12'h060;
 
 // Per-core context blocks at REG_CORE_BASE + core * REG_CORE_STRIDE
 localparam [11:0] REG_CORE_BASE = 12'h100;

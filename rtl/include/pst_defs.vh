@@ -25,6 +25,13 @@ localparam WCTX_W = 3;
 localparam SLICE_ID_W = 2;
 localparam EPOCH_W = 3;
 
+// Miss-queue entries per TLB and MSHR slots per slice, as the cancel vectors carry them
+localparam MQ_ENTRIES = 1 << MQ_ID_W;
+localparam MSHR_SLOTS = 1 << MSHR_ID_W;
+
+// Lookup ports per core in a flush mask {data 1, data 0, fetch}
+localparam FLUSH_PORTS_W = 3;
+
 // Translation modes
 localparam [MODE_W-1:0] MODE_HOST = 2'd0;
 localparam [MODE_W-1:0] MODE_NESTED = 2'd1;
@@ -63,6 +70,8 @@ localparam STATUS_W = 2;
 localparam [STATUS_W-1:0] STATUS_OK = 2'd0;
 localparam [STATUS_W-1:0] STATUS_FAULT = 2'd1;
 localparam [STATUS_W-1:0] STATUS_ERROR = 2'd2;
+// Answer of a cancelled request inside the block, never at a lookup port
+localparam [STATUS_W-1:0] STATUS_CANCELLED = 2'd3;
 
 // Fault and error causes
 localparam CAUSE_W = 4;
