@@ -22,6 +22,8 @@ module pst_top (
     lk_rsp_fault_table,
     lk_rsp_fault_gva,
     lk_rsp_fault_ipa,
+    lk_flush_valid,
+    lk_flush_ports,
     inv_req_valid,
     inv_req_ready,
     inv_req_type,
@@ -111,6 +113,10 @@ module pst_top (
   output [NUM_PORTS-1:0] lk_rsp_fault_table;
   output [NUM_PORTS*VA_W-1:0] lk_rsp_fault_gva;
   output [NUM_PORTS*PA_W-1:0] lk_rsp_fault_ipa;
+
+  // Flush ports, one per core
+  input [NUM_CORES-1:0] lk_flush_valid;
+  input [NUM_PORTS-1:0] lk_flush_ports;
 
   // Invalidation ports, one per core
   input [NUM_CORES-1:0] inv_req_valid;

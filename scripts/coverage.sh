@@ -46,7 +46,7 @@ if [ ! -s "$tests/tests.lst" ]; then
 fi
 
 # Check that the run holds every selected test, so no partial run is reported
-expected=$(cat dv/unit/*/tests.txt dv/top/tests.txt 2>/dev/null | awk '$1 !~ /^#/ && NF {print $1}' |
+expected=$(cat dv/unit/*/tests.txt dv/top/tests*.txt 2>/dev/null | awk '$1 !~ /^#/ && NF {print $1}' |
   { if [ -n "$filter" ]; then grep -F -- "$filter"; else cat; fi } | sort)
 if [ "$expected" != "$(awk '{print $1}' "$tests/tests.lst" | sort)" ]; then
   echo "FAIL coverage: $tests/tests.lst does not list the selected tests"

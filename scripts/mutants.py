@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import hashlib
+import glob
 import os
 import re
 import shutil
@@ -234,7 +235,7 @@ def shuffled(items, seed):
 
 def read_tests(root):
     tests = []
-    lists = [os.path.join(root, "dv/top/tests.txt")]
+    lists = sorted(glob.glob(os.path.join(root, "dv/top/tests*.txt")))
     unit_dir = os.path.join(root, "dv/unit")
     if os.path.isdir(unit_dir):
         for name in sorted(os.listdir(unit_dir)):

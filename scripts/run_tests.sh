@@ -35,7 +35,7 @@ while read -r name tbdir top params plusargs; do
   case "$name" in '' | '#'*) continue ;; esac
   [ -n "$filter" ] && [[ "$name" != *"$filter"* ]] && continue
   echo "$name $tbdir $top $params $plusargs" >>"$list"
-done < <(cat dv/unit/*/tests.txt dv/top/tests.txt 2>/dev/null)
+done < <(cat dv/unit/*/tests.txt dv/top/tests*.txt 2>/dev/null)
 if [ ! -s "$list" ]; then
   echo "FAIL test: no tests selected"
   exit 1

@@ -21,9 +21,9 @@ runs="$out/runs.lst"
 
 # List the runs, building each testbench once through the test runner
 for name in "${names[@]}"; do
-  line=$(awk -v n="$name" '$1 == n' dv/top/tests.txt)
+  line=$(cat dv/top/tests*.txt | awk -v n="$name" '$1 == n')
   if [ -z "$line" ]; then
-    echo "FAIL sweep: no test $name in dv/top/tests.txt"
+    echo "FAIL sweep: no test $name in dv/top/tests*.txt"
     exit 1
   fi
   read -r _ tbdir top params plusargs <<<"$line"

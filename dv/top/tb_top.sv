@@ -48,6 +48,8 @@ module tb_top;
   logic [NUM_PORTS-1:0] lk_rsp_fault_table;
   logic [NUM_PORTS*VA_W-1:0] lk_rsp_fault_gva;
   logic [NUM_PORTS*PA_W-1:0] lk_rsp_fault_ipa;
+  logic [NUM_CORES-1:0] lk_flush_valid = '0;
+  logic [NUM_PORTS-1:0] lk_flush_ports = '0;
   logic [NUM_CORES-1:0] inv_req_valid;
   logic [NUM_CORES-1:0] inv_req_ready;
   logic [NUM_CORES*INV_TYPE_W-1:0] inv_req_type;
@@ -101,6 +103,8 @@ module tb_top;
       .lk_rsp_fault_table(lk_rsp_fault_table),
       .lk_rsp_fault_gva(lk_rsp_fault_gva),
       .lk_rsp_fault_ipa(lk_rsp_fault_ipa),
+      .lk_flush_valid(lk_flush_valid),
+      .lk_flush_ports(lk_flush_ports),
       .inv_req_valid(inv_req_valid),
       .inv_req_ready(inv_req_ready),
       .inv_req_type(inv_req_type),
@@ -934,6 +938,8 @@ module tb_top;
     `include "pst_top_tests_wc.svh"
     `include "pst_top_tests_s2root.svh"
     `include "pst_top_tests_mark.svh"
+    `include "pst_top_tests_flush.svh"
+    `include "pst_top_tests_cancel.svh"
   endclass
 
 
@@ -978,6 +984,8 @@ module tb_top;
       pst_tests::run_spec_test(test_name, found);
       if (!found) pst_tests::run_mark_test(test_name, found);
       if (!found) pst_tests::run_s2root_test(test_name, found);
+      if (!found) pst_tests::run_flush_test(test_name, found);
+      if (!found) pst_tests::run_cancel_test(test_name, found);
       if (!found) pst_tests::run_test(test_name);
     end
     pst_tests::finish_test();
