@@ -769,8 +769,12 @@ cancelled walk:
 - sets no A, D or AF bit except by exclusive pairs whose write it had
   queued for the bus before it was cancelled.
 
-A cancelled walk raises no RAS class. It counts once in ``CANCEL_COUNT``
-(see `RAS`_). A walk whose result has already left its walk context when the
+A cancelled walk raises no RAS class. A walk that the cancellation reaches
+at the walker counts once in ``CANCEL_COUNT`` (see `RAS`_). A walk request
+that is withdrawn before a walker context takes it is not counted. Which of
+the two happens depends on timing inside the block, so a flush raises
+``CANCEL_COUNT`` by at most the number of walks that serve only the lookups
+it cancels. A walk whose result has already left its walk context when the
 cancel reaches it is not cancelled. It counts as a finished walk and fills
 the walk caches as usual, but its translation is written into no L1 or L2
 entry when every lookup that waits for it is cancelled.
@@ -1243,7 +1247,9 @@ still queued inside the block, one that waits for a free AXI ID or for
 ``ARREADY`` or ``AWREADY``, and one whose response is outstanding. A walk that
 reaches the limit between two accesses ends at its next one. The walker
 returns the result of an expired walk within ``T_end = 8 * NUM_WALKERS + 32``
-cycles after the count reached the limit, so no walk takes longer than
+cycles after the count reached the limit, plus ``NUM_WALKERS`` cycles for
+every flush in that time, because the results of cancelled walks leave
+first. Without flushes no walk therefore takes longer than
 ``WALK_TIMEOUT + T_end`` cycles from its start at the walker to its result.
 
 You can check this at the walker's slice port. A walk request is answered
@@ -1598,6 +1604,11 @@ that completed before the request was accepted.
    * - Flush against a walk timeout
      - The walk ends once, with the timeout or the cancellation, and raises
        the timeout's RAS class only when it ends with the timeout.
+   * - Flush against a walk's poisoned read or update failure
+     - The walk ends once. When the error reaches the walk before the
+       cancellation, the walk ends with the error, raises its RAS class and
+       is not counted in ``CANCEL_COUNT``. Otherwise it ends cancelled and
+       raises nothing. Either way the cancelled lookup gets no response.
    * - Lookup of a page whose cancelled walk is still running
      - The lookup never joins the cancelled walk. It hits, or merges with a
        live request of the page, or makes a request of its own, and it is

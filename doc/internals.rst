@@ -300,8 +300,12 @@ response of a cancelled lookup is valid from the next cycle on. A miss-queue
 entry that is left with no live waiter is orphaned, and no miss joins it from
 then on. Its ``mq_orphan`` bit rises in the cycle after the flush at the
 latest, and only once its request has been accepted on ``mreq``. An orphaned
-entry whose request has not yet been accepted may be freed without sending
-it. An orphaned entry frees on its one answer, which is either
+entry whose request has not yet been presented on ``mreq`` may be freed
+without sending it. A request already presented stays on ``mreq`` until it
+is accepted, as the handshake requires, and is then answered as dead. The
+orphan decision takes the joins of its own cycle into account, and a stage-2
+request that matched an entry in stage 1 joins it only if the entry is not
+orphaned by then, so no live lookup ever waits on an orphaned entry. An orphaned entry frees on its one answer, which is either
 ``STATUS_CANCELLED`` or a result. A translation is written under the usual
 rules unless it is answer-only, and it answers nobody. Its ``mq_orphan`` bit
 is low from the cycle after the answer. A ``STATUS_CANCELLED`` fill for an
@@ -332,7 +336,17 @@ all dead from the cycle in which the bit is seen until they are answered.
   ``STATUS_CANCELLED`` instead, whatever its access type and privilege,
   and a live waiter gets the result under the usual rules. A dead waiter
   never makes the MSHR walk again.
-- An MSHR whose waiters are all dead cancels. If its walk request has not
+- An MSHR whose waiters are all dead cancels, judged on its waiters after
+  the merges and fill-window joins of the same cycle, so a live miss that
+  merges in that cycle keeps it alive. An MSHR with no waiter never cancels,
+  and neither does an MSHR that already holds its walk result (one that
+  arrives in the decision cycle included). Such an MSHR forwards
+  ``STATUS_CANCELLED`` to its dead waiters as it reaches them, and writes its
+  fill under the usual rules.
+- A miss that is dead at S3 sends no walk request. It is answered
+  ``STATUS_CANCELLED`` as a waiter of an MSHR that is cancelled from its
+  allocation, or by another path that takes no walk.
+- An MSHR whose waiters are all dead and that has no result cancels. If its walk request has not
   been accepted, it withdraws the request and forwards
   ``STATUS_CANCELLED`` to each waiter at once. Otherwise it raises its
   ``wcancel`` bit and waits for the walker's one result. From the cycle
