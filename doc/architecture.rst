@@ -545,8 +545,8 @@ are cancelled. The cancellation travels down the miss path on registered
 level signals that bypass the credited request path, so no queue can hold
 it back:
 
-#. In the flush cycle each L1 kills the masked ports' lookups in stage 1
-   and stage 2, replays included, frees their pending slots and keeps their
+#. In the flush cycle each L1 kills the masked ports' lookups in stage 2
+   and their replays in stage 1, frees their pending slots and keeps their
    responses out of the response registers. A miss-queue entry left with no
    live waiter is orphaned and takes no new waiter.
 #. Each L1 drives a registered vector of its orphaned entries whose request

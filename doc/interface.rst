@@ -709,14 +709,16 @@ not they act on the lookup's own walk, fill or hit.
      - ``T_L1``
      - ``9 * T_L2``
    * - Flush of any core
-     - The three terms above
+     - The three terms above, the third for fetch lookups too
      - As for one invalidation
 
 A flush counts for a lookup that it does not cancel when it arrives between
 the lookup's acceptance and its response. A cancelled miss keeps its L1
 miss-queue entry and its slice resources until the cancellation reaches
 them, and its answers inside the block take return slots, which the
-allowance of one invalidation covers.
+allowance of one invalidation covers. A cancelled fetch miss leaves an
+ITLB entry with no waiter, so a fetch lookup can then wait for a free
+entry as a data lookup does.
 
 An invalidation can restart a walk or make a slice drop a walk result, and it
 can make the L1 TLB drop a fill or a hit of the lookup, which then needs one

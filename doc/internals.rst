@@ -293,13 +293,13 @@ held up by traffic. Every signal below is low while ``rst_n`` is low.
 L1 TLB
 ~~~~~~
 
-In the flush cycle the L1 kills the masked ports' lookups in stage 1 and in
-stage 2, replays included, frees their pending slots whatever their state,
+In the flush cycle the L1 kills the masked ports' lookups in stage 2 and
+their replays in stage 1 (a lookup accepted in the flush cycle is served), frees their pending slots whatever their state,
 and keeps every response of those slots out of the response registers, so no
 response of a cancelled lookup is valid from the next cycle on. A miss-queue
 entry that is left with no live waiter is orphaned, and no miss joins it from
-then on. Its ``mq_orphan`` bit rises in the cycle after the flush at the
-latest, and only once its request has been accepted on ``mreq``. An orphaned
+then on. Its ``mq_orphan`` bit rises in the cycle after both the flush and
+the acceptance of its request on ``mreq``. An orphaned
 entry whose request has not yet been presented on ``mreq`` may be freed
 without sending it. A request already presented stays on ``mreq`` until it
 is accepted, as the handshake requires, and is then answered as dead. The
