@@ -62,6 +62,15 @@ Ports
      - Valid only. The payload is registered, and ``lk_rsp_valid`` is
        ``l1_rsp_valid_q & ~(l1_rsp_fill_q & l1_fill_kill_q)``, one gate
        after its flops, for the late fill kill of `Fills`_
+   * - Flush
+     - ``flush_valid``, ``flush_ports``
+     - One-cycle flush of the ports whose bit is set in ``flush_ports``
+       (bit ``p`` is port ``p``). The ITLB takes the core's fetch bit and
+       the DTLB its data 0 and data 1 bits. Both arrive late in the cycle.
+   * - Orphans
+     - ``mq_orphan``
+     - Registered, ``MQ_ENTRIES`` bits. Bit ``e`` is high while miss-queue
+       entry ``e`` is orphaned and its accepted request is unanswered
    * - Miss request
      - ``mreq_valid``, ``mreq_ready``, ``mreq``
      - Registered ``MREQ`` record, held until accepted
@@ -186,7 +195,7 @@ both the request in stage 2 and a new one.
    * - Slot state
      - Meaning
    * - Free
-     - Unused
+     - Unused. A flush frees every slot of its ports.
    * - Wait
      - Waiting for the fill of one miss-queue entry
    * - Answer
@@ -236,6 +245,8 @@ it may still join an entry, but it goes to the replay state, so an entry that
 frees goes to the oldest waiting miss. In the ITLB a new miss is never held
 back by this rule, because every busy entry has a slot waiting on it and the
 new miss holds a slot of its own, so more entries are free than slots replay.
+Orphaned entries are the exception (see `Flushes`_). They have no waiter, so
+a fetch miss can wait for one of them to free.
 
 Fills
 -----
@@ -284,7 +295,8 @@ after a direct answer its port has one free slot less.
 
 A fault or an error is never written and is delivered whatever its epoch. It
 answers the slots with the access type and privilege of the miss-queue entry.
-The other slots replay. The fault address is the slot's own VA. For a stage-2
+The other slots replay. A ``STATUS_CANCELLED`` answer is the answer of an
+orphaned entry (see `Flushes`_). The fault address is the slot's own VA. For a stage-2
 fault with the table flag clear, bits 11:0 of the fault IPA are replaced by
 the slot's VA bits 11:0.
 
@@ -339,6 +351,78 @@ that the epoch rule drops is asked for again with the entry's mark kept. A
 marked slot that replays after its entry was filled, after a fault of
 another class or while it waits for a free entry therefore allocates a
 marked entry, and the walk it causes writes nothing either.
+
+Flushes
+-------
+
+A flush in cycle ``t`` cancels every lookup of a flushed port that was
+accepted before ``t`` and is still unanswered at the end of ``t``. A lookup
+accepted in ``t`` is in stage 1 and is served as usual, and a response that
+is valid in ``t`` was registered in ``t - 1`` and stands. The flush inputs
+come late in the cycle, so they only gate the D inputs of these flops of the
+flushed ports:
+
+* The response valid flops are cleared. Every response that would be
+  registered in ``t`` (a stage-2 hit, a direct fill answer or a drained
+  parked answer) belongs to a lookup accepted before ``t``.
+* Every pending slot is freed, whatever its state. The slot that a stage-2
+  request takes in ``t`` stays free too. The flush is applied after every
+  other slot update, so a Sent slot is freed even when the late fill kill
+  of the same cycle would send it back to replay.
+* A replay in stage 1 is dropped from the stage-2 valid flop. A new lookup
+  in stage 1 is not.
+* The forwarded miss-queue entry of a stage-2 request is dropped, so a
+  request in stage 1 never joins an entry through a flushed request.
+
+The miss routing of stage 2 is not gated. A flushed request in stage 2
+still allocates or joins a miss-queue entry, and a new entry's request
+still goes into the ``mreq`` register, but the request waits in no slot.
+
+A miss-queue entry that has no live waiter at the end of ``t`` is
+orphaned. A live waiter is a waiting slot of a port that is not flushed, or
+a stage-2 request of such a port that joins or allocates the entry in
+``t``. The orphan flag (``u_missq.mq_orph_q``) is set at the end of ``t``
+and is cleared when the entry frees. Stage 2 masks the merge vectors of its
+request with the orphan flags, because a request accepted in ``t`` made its
+stage-1 compare before the flag was set. A miss that matches only an
+orphaned entry therefore allocates an entry of its own, and the same key can
+then sit in two entries. The notice block ignores orphaned entries, so the
+notice of an orphan drops no ready. In the flush cycle itself the notice
+block does not know about the flush, so the notice of an entry that the
+flush orphans can still drop the ready of a flushed port for one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Orphan entry state
+     - Handling
+   * - Send state
+     - Freed in the cycle after the flush without a request, because the
+       send pick skips orphans. An entry that the send pick loads into
+       ``mreq`` in the flush cycle is held as below.
+   * - Request in the ``mreq`` register, not yet accepted
+     - Held until accepted, as the handshake demands
+   * - Request accepted
+     - ``mq_orphan`` bit raised, until the answer arrives
+
+The ``mq_orphan`` bit of an entry rises in the cycle after both the flush
+and the acceptance of its request, and is low from the cycle after the
+entry's one answer. The answer is handled as follows:
+
+* ``STATUS_CANCELLED`` frees the entry and writes nothing.
+* A translation is written under the rules of `Fills`_ (epoch rule,
+  answer-only flag and mark) and answers nobody.
+* A translation that the epoch rule drops is not asked for again. The entry
+  frees.
+* A fault or an error answers nobody and frees the entry.
+
+``STATUS_CANCELLED`` never reaches a lookup port. A waiting slot that meets
+one, which only a fault elsewhere in the block can cause, replays as it
+would after a failed check, and ``pst_l1tlb_sva`` flags the fill.
+
+Flushes in consecutive cycles are independent. A lookup accepted in the
+first flush cycle is cancelled by the second one unless it has been
+answered.
 
 Errors
 ------
@@ -422,6 +506,12 @@ specification states the terms in that form.
      - 2
      - ``205 + 72 * T_L2``
 
+A flush that does not cancel a lookup counts for it as one invalidation
+(interface specification, Answer time). Orphaned entries stay busy until
+their answers arrive, and each frees within ``8 * H + T_L2`` like any busy
+entry, so in the ITLB a fetch miss accepted after a flush can wait that long
+for a free entry, which the ITLB constants above leave out.
+
 These figures come from the rules above and the RTL, not from a proof. The
 replay-start rule counts every older slot once. A lookup whose miss-queue
 entry is freed by a fill in its own stage-2 cycle replays without sending a
@@ -432,8 +522,8 @@ start, which is far less than the ``T_L2`` terms that ``H`` brings in.
 Reset
 -----
 
-``rst_n`` clears every valid bit, used flag, slot, miss-queue entry and
-pending event. ``lk_req_ready`` is low while ``rst_n`` is low and high in the
+``rst_n`` clears every valid bit, used flag, slot, miss-queue entry, orphan
+flag and pending event. A flush is ignored while ``rst_n`` is low. ``lk_req_ready`` is low while ``rst_n`` is low and high in the
 first cycle after it rises.
 
 Verification
@@ -459,7 +549,8 @@ fill) and fails if a lookup that met no descriptor, dropped fill, error event
 or bit flip took longer than the bound of Answer bound computed from them.
 
 The checker ``pst_l1tlb_sva`` (bound into every instance, in this testbench
-and at the top level) checks that every accepted ID is answered exactly once,
+and at the top level) checks that every accepted ID is answered exactly once
+unless a flush cancels it,
 ready and valids in reset, the
 notice and fill pairing, the miss request hold, and the acknowledgment timing.
 It also checks that a new miss leaves as many free entries as slots wait to
@@ -468,7 +559,7 @@ checks that at most one entry is selected and that no two sound entries can
 both hit one lookup. ``pst_l1_slots_sva`` numbers the slots in acceptance
 order and checks that no replay passes an older slot in replay state.
 ``pst_l1_missq_sva`` checks that an entry in send state is passed by at most
-seven others. ``pst_l1tlb_sva`` also checks the mark:
+seven others. ``pst_l1tlb_sva`` also checks the flush and the mark:
 
 .. list-table::
    :header-rows: 1
@@ -485,6 +576,23 @@ seven others. ``pst_l1tlb_sva`` also checks the mark:
    * - ``a_mreq_hold``
      - A held miss request that changes before acceptance. Only its mark
        bit may change, and only from 0 to 1
+   * - ``a_no_cancelled_answer``
+     - An answer for an ID that a flush cancelled and that has not been
+       accepted again, or an answer in the cycle after the ID's acceptance
+   * - ``a_no_cancel_status``
+     - ``STATUS_CANCELLED`` on ``lk_rsp_status``
+   * - ``a_cancel_orphan_only``
+     - A ``STATUS_CANCELLED`` fill for an entry whose ``mq_orphan`` bit is
+       low
+   * - ``a_orphan_fall``, ``a_orphan_after_fill``
+     - An ``mq_orphan`` bit that falls other than in the cycle after a fill
+       of its entry, or is high in that cycle
+   * - ``a_orphan_taken``
+     - An ``mq_orphan`` bit that is high while its entry is not orphaned or
+       its request is on ``mreq``
+   * - ``a_no_orphan_join``, ``a_orphan_no_waiter``
+     - A stage-2 request that joins an orphaned entry, or a slot that waits
+       on one
 
 The answer limit of ``pst_l1tlb_sva`` is the define
 ``PST_L1_ANSWER_BOUND``, which this testbench sets to 8,192 cycles because its
@@ -557,6 +665,50 @@ hold a lookup for longer.
        request sent again carries the mark and the fill is not written.
        After the unrelated descriptor the request is unmarked and its fill
        is written.
+   * - ``l1_flush_hit``, ``l1_flush_hit_itlb``
+     - A hit flushed one cycle before its acceptance, in it and one, two and
+       three cycles after it, with a flush of its own port, the other port
+       and both ports. Its ID is reused in the flush cycle or the next one
+       whenever it is free. The hit must be cancelled exactly when it was
+       accepted before the flush and answers after it, and the lookup that
+       reuses the ID must hit with its own translation in two cycles.
+   * - ``l1_flush_miss``, ``l1_flush_miss_itlb``
+     - A miss flushed 0 to 10 cycles after its acceptance, across its miss
+       request, notice, fill and response, with the orphan answered by
+       ``STATUS_CANCELLED``, a translation, an answer-only translation and a
+       fault. The miss must be cancelled exactly when the flush comes after
+       its acceptance and before its response in cycle 9. The ``mq_orphan``
+       bit must rise in the cycle after both the flush and the request's
+       acceptance and fall in the cycle after the fill. Afterwards the miss
+       queue must be empty, and a new lookup of the page must hit only
+       after an orphan's translation. A lookup of the page accepted in the
+       flush cycle on another port must send a request of its own.
+   * - ``l1_flush_replay``
+     - A store that joins a load's entry and fails the dirty check on the
+       clean-page fill, and a miss parked on a full miss queue, with its
+       port flushed at every cycle from its acceptance to one cycle after
+       its answer in an undisturbed run, and its ID reused in the flush
+       cycle or the next one. It must be cancelled exactly when the flush
+       comes after its acceptance and before that answer.
+   * - ``l1_flush_kill``, ``l1_flush_kill_itlb``
+     - A held fill with two waiters on port 0 and one on the last port, with
+       port 0 flushed in the notice cycle, the fill cycle and the cycle
+       after the fill, with and without a late fill kill. Only the direct
+       answer of a standing fill in the cycle after the fill may be given
+       on port 0.
+   * - ``l1_flush_masks``, ``l1_flush_masks_itlb``
+     - Misses on every port flushed together, flushes of an idle port and
+       with an empty mask during a miss (answered in 9 cycles, no orphan),
+       flushes in two consecutive cycles over a hit stream, and three
+       misses behind a slow ``mreq_ready`` flushed while one request is
+       held on ``mreq``
+   * - ``l1_flush_random``, ``l1_flush_random_itlb``
+     - The random test with a flush of random ports in 1.2 % of cycles,
+       half of the orphans answered with ``STATUS_CANCELLED`` and IDs reused
+       in flush cycles. The testbench cancels every lookup that the rule
+       cancels, fails on any answer to it, and requires the ``mq_orphan``
+       bit of every accepted entry whose key no surviving lookup holds by
+       the cycle after the flush, or the cycle after its acceptance.
    * - ``l1_fill_desc``
      - A held fill with three waiting lookups and a stream of lookups to its
        page, met by a covering descriptor one cycle before, in, and one and
@@ -600,8 +752,8 @@ Synthesis
 
 The figures below come from ``syn/synth.sh l1tlb`` (DTLB) and
 ``syn/synth.sh itlb`` (ITLB) at the slow corner on the unplaced netlist, on
-L1 RTL from before the answer-only mark and the registered fill kill. They
-have not been taken again since. A
+L1 RTL from before the answer-only mark, the registered fill kill and the
+flush inputs. They have not been taken again since. A
 path counts as failing below 222 ps of slack, a tenth of the period, because
 the netlist carries no wire delay. The netlist keeps the array, the pending
 slots and the miss queue as modules of their own.
@@ -633,7 +785,11 @@ and the same path is the second worst in the DTLB (406.3 ps). In that RTL
 the descriptor match reached only the response valid, the slot state and
 the array clears. It now also reaches the mark compares of the miss-queue
 entries, the mark bit of ``mreq`` and the fill-kill register, and the slot
-compares take the registered descriptor.
+compares take the registered descriptor. The flush inputs reach only the D inputs
+of the slot states, the response valids, the stage-2 valid and forward
+flops and the orphan flags. The orphan flags also take the stage-2 joins,
+so the stage-2 routing now ends in them as well as in the miss request
+register.
 
 Corner cases
 ------------
@@ -649,3 +805,8 @@ more cycles.
 A lookup that failed its check against a fill of another class allocates an
 entry of its own class even when an entry of the other class holds the same
 page, so one TLB can then send two requests for one page.
+
+A miss that is in stage 2 in a flush cycle of its port still allocates an
+entry and sends its request, which is orphaned at once and costs one L2
+request. A lookup of the same page that comes after the flush sends a
+request of its own while the orphan's is outstanding.

@@ -35,6 +35,10 @@ module pst_l1_missq (
     done_idx,
     done_resend,
     done_mark,
+    flush_valid,
+    flush_live,
+    orphan,
+    mq_orphan,
     mreq_valid,
     mreq_ready,
     mreq
@@ -83,6 +87,10 @@ module pst_l1_missq (
   input [MQ_ID_W-1:0] done_idx;
   input done_resend;
   output done_mark;
+  input flush_valid;
+  input [MQ_N-1:0] flush_live;
+  output [MQ_N-1:0] orphan;
+  output [MQ_N-1:0] mq_orphan;
   output mreq_valid;
   input mreq_ready;
   output [MREQ_W-1:0] mreq;
@@ -95,6 +103,8 @@ module pst_l1_missq (
   reg [MREQ_W-1:0] mq_out_q;
   reg [MQ_ID_W-1:0] mq_next_q;
   reg [MQ_N-1:0] mq_mark_q;
+  reg [MQ_N-1:0] mq_orph_q;
+  reg [MQ_N-1:0] mq_orphan_q;
 
   reg [NUM_PORTS*MQ_N-1:0] mq_match_s1;
   reg [NUM_PORTS*MQ_N-1:0] mq_same_s1;
@@ -109,6 +119,10 @@ module pst_l1_missq (
   reg [MQ_ID_W-1:0] mq_send_idx;
   reg [MQ_N-1:0] mq_mark_next;
   reg [MREQ_W-1:0] mq_mreq;
+  reg [MQ_N-1:0] mq_busy_next;
+  reg [MQ_N-1:0] mq_wait_next;
+  reg [MQ_N-1:0] mq_held_next;
+  reg [MQ_N-1:0] mq_orph_next;
 
 
   // Match stage-1 keys and list busy entries
@@ -121,7 +135,7 @@ module pst_l1_missq (
     mq_send = {MQ_N{1'b0}};
     for (i = 0; i < MQ_N; i = i + 1) begin
       mq_busy[i] = (mq_state_q[i] != MQ_FREE);
-      mq_send[i] = (mq_state_q[i] == MQ_SEND);
+      mq_send[i] = (mq_state_q[i] == MQ_SEND) && !mq_orph_q[i];
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
         mq_match_s1[p*MQ_N+i] = mq_busy[i] && (!mq_mark_q[i] || s1_mark[p]) &&
             (mq_key_q[i] == s1_key[p*KEY_W+:KEY_W]);
@@ -135,6 +149,8 @@ module pst_l1_missq (
   assign s1_same = mq_same_s1;
   assign busy = mq_busy;
   assign mark = mq_mark_q;
+  assign orphan = mq_orph_q;
+  assign mq_orphan = mq_orphan_q;
   assign out_ctx = mq_out_q[MREQ_CTX_LSB+:CTX_W];
 
   genvar gk;
@@ -204,12 +220,44 @@ module pst_l1_missq (
     end else begin
       for (i = 0; i < MQ_N; i = i + 1) begin
         if (mq_new_send[i]) mq_state_q[i] <= MQ_SEND;
+        if ((mq_state_q[i] == MQ_SEND) && mq_orph_q[i]) mq_state_q[i] <= MQ_FREE;
       end
-      if (done_valid) mq_state_q[done_idx] <= done_resend ? MQ_SEND : MQ_FREE;
+      if (done_valid)
+        mq_state_q[done_idx] <= (done_resend && !mq_orph_q[done_idx]) ? MQ_SEND : MQ_FREE;
       if (mq_load) mq_state_q[mq_load_idx] <= MQ_WAIT;
       if (mq_load && !mq_load_new) mq_next_q <= mq_send_idx + 1'b1;
       if (mq_load) mq_out_valid_q <= 1'b1;
       else if (mreq_ready) mq_out_valid_q <= 1'b0;
+    end
+  end
+
+  // Orphan the entries that a flush leaves without a live waiter
+  // The flush gates only the D inputs below. An orphan in send state frees
+  // without sending, and one whose request is on mreq stays there until it is
+  // taken. The output bit waits for that acceptance and falls after the fill.
+  always @* begin : b_orphan
+    integer i;
+    for (i = 0; i < MQ_N; i = i + 1) begin
+      mq_busy_next[i] = mq_busy[i] || mq_new_send[i];
+      if ((mq_state_q[i] == MQ_SEND) && mq_orph_q[i]) mq_busy_next[i] = 1'b0;
+      if (done_valid && (done_idx == i[MQ_ID_W-1:0]))
+        mq_busy_next[i] = done_resend && !mq_orph_q[i];
+      mq_wait_next[i] = ((mq_state_q[i] == MQ_WAIT) &&
+                         !(done_valid && (done_idx == i[MQ_ID_W-1:0]))) ||
+          (mq_load && (mq_load_idx == i[MQ_ID_W-1:0]));
+      mq_held_next[i] = (mq_load && (mq_load_idx == i[MQ_ID_W-1:0])) ||
+          (mq_out_valid_q && !mreq_ready && (mq_out_q[MREQ_MQID_LSB+:MQ_ID_W] == i[MQ_ID_W-1:0]));
+      mq_orph_next[i] = mq_busy_next[i] && (mq_orph_q[i] || (flush_valid && !flush_live[i]));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : b_orphan_q
+    if (!rst_n) begin
+      mq_orph_q   <= {MQ_N{1'b0}};
+      mq_orphan_q <= {MQ_N{1'b0}};
+    end else begin
+      mq_orph_q   <= mq_orph_next;
+      mq_orphan_q <= mq_orph_next & mq_wait_next & ~mq_held_next;
     end
   end
 

@@ -11,6 +11,8 @@ module pst_l1_slots (
     fill_acc,
     fill_user,
     fill_kill,
+    flush_kill,
+    wait_on,
     sl_ctx,
     sl_match,
     s2_match,
@@ -63,6 +65,7 @@ module pst_l1_slots (
   localparam NP = NUM_PORTS;
   localparam NSL = NP * SLOTS;
   localparam RP_CNT_W = 5;
+  localparam MQ_N = 8;
 
   // Array data layout, as in pst_l1_array
   localparam D_PPN_LSB = 0;
@@ -103,6 +106,8 @@ module pst_l1_slots (
   input [ACC_W-1:0] fill_acc;
   input fill_user;
   input fill_kill;
+  input [NP-1:0] flush_kill;
+  output [NP*MQ_N-1:0] wait_on;
   output [NSL*CTX_W-1:0] sl_ctx;
   input [NSL-1:0] sl_match;
   input [NP-1:0] s2_match;
@@ -201,8 +206,10 @@ module pst_l1_slots (
   reg [NP*SLOT_W-1:0] l1_drain_slot;
   reg [NP-1:0] l1_park_s2;
   reg [NP-1:0] l1_rsp_hit_s2;
+  reg [NP*MQ_N-1:0] l1_wait_on;
 
   wire fill_ok = (fill_rec[RREC_STATUS_LSB+:STATUS_W] == STATUS_OK);
+  wire fill_cancelled = (fill_rec[RREC_STATUS_LSB+:STATUS_W] == STATUS_CANCELLED);
 
 
   // Page base joined with the request offset
@@ -283,13 +290,33 @@ module pst_l1_slots (
           else l1_fill_replay[s] = 1'b1;
         end else begin
           l1_fill_ans[s*ANS_W+:ANS_W] = fault_answer(fill_rec, l1_sl_va_q[s][11:0]);
-          if ((l1_sl_acc_q[s] == fill_acc) && (l1_sl_user_q[s] == fill_user))
+          // A cancel answer meant for an orphan never reaches a port, so a
+          // waiter that meets one asks again
+          if (!fill_cancelled && (l1_sl_acc_q[s] == fill_acc) && (l1_sl_user_q[s] == fill_user))
             l1_fill_answer[s] = 1'b1;
           else l1_fill_replay[s] = 1'b1;
         end
       end
     end
   end
+
+  // List the miss-queue entries each port waits on
+  always @* begin : b_wait_on
+    integer p;
+    integer s;
+    integer e;
+    l1_wait_on = {NP * MQ_N{1'b0}};
+    for (p = 0; p < NP; p = p + 1) begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        for (e = 0; e < MQ_N; e = e + 1) begin
+          if ((l1_sl_state_q[p*SLOTS+s] == SL_WAIT) && (l1_sl_mq_q[p*SLOTS+s] == e[MQ_ID_W-1:0]))
+            l1_wait_on[p*MQ_N+e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign wait_on = l1_wait_on;
 
   // Pick the oldest replay of the whole TLB
   // Replays go strictly in acceptance order, one per cycle, and only the
@@ -494,6 +521,11 @@ module pst_l1_slots (
         else if (s2_hit[p] && s2_kill[p]) l1_sl_state_q[k] <= SL_REPLAY;
         else if (l1_park_s2[p]) l1_sl_state_q[k] <= SL_ANSWER;
         else if (s2_valid[p] && s2_replay[p]) l1_sl_state_q[k] <= SL_FREE;
+
+        // Free every slot of a flushed port, last so that it wins
+        if (flush_kill[p]) begin
+          for (s = 0; s < SLOTS; s = s + 1) l1_sl_state_q[p*SLOTS+s] <= SL_FREE;
+        end
       end
     end
   end
@@ -555,13 +587,15 @@ module pst_l1_slots (
   end
 
   // Register the responses
+  // Every response that a flushed port would register now belongs to a
+  // lookup accepted before the flush, so the flush clears them all.
   always @(posedge clk or negedge rst_n) begin : b_rsp_ctrl
     if (!rst_n) begin
       l1_rsp_valid_q <= {NP{1'b0}};
       l1_rsp_fill_q <= {NP{1'b0}};
       l1_fill_answer_q <= {NSL{1'b0}};
     end else begin
-      l1_rsp_valid_q <= l1_rsp_hit_s2 | l1_direct | l1_drain;
+      l1_rsp_valid_q <= (l1_rsp_hit_s2 | l1_direct | l1_drain) & ~flush_kill;
       l1_rsp_fill_q <= l1_direct;
       l1_fill_answer_q <= l1_fill_answer;
     end

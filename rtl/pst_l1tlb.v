@@ -24,6 +24,9 @@ module pst_l1tlb (
     lk_rsp_fault_table,
     lk_rsp_fault_gva,
     lk_rsp_fault_ipa,
+    flush_valid,
+    flush_ports,
+    mq_orphan,
     mreq_valid,
     mreq_ready,
     mreq,
@@ -96,6 +99,9 @@ module pst_l1tlb (
   output [NP-1:0] lk_rsp_fault_table;
   output [NP*VA_W-1:0] lk_rsp_fault_gva;
   output [NP*PA_W-1:0] lk_rsp_fault_ipa;
+  input flush_valid;
+  input [NP-1:0] flush_ports;
+  output [MQ_ENTRIES-1:0] mq_orphan;
   output mreq_valid;
   input mreq_ready;
   output [MREQ_W-1:0] mreq;
@@ -202,6 +208,9 @@ module pst_l1tlb (
   wire [NP-1:0] l1_ans_pend;
   wire [NP-1:0] l1_slot_notice;
   wire [NP-1:0] l1_slot_room;
+  wire [NP*MQ_N-1:0] l1_wait_on;
+  wire [MQ_N-1:0] l1_mq_orph;
+  wire [NP-1:0] l1_flush_kill = {NP{flush_valid}} & flush_ports;
 
   // Stage-2 decisions
   reg [NP-1:0] l1_alloc_s2;
@@ -217,6 +226,9 @@ module pst_l1tlb (
   reg [NP-1:0] l1_to_replay_s2;
   reg [NP-1:0] l1_to_wait_s2;
   reg [NP*MQ_ID_W-1:0] l1_wait_idx_s2;
+  reg [NP*MQ_N-1:0] l1_mqvec_live_s2;
+  reg [NP*MQ_N-1:0] l1_mqsame_live_s2;
+  reg [MQ_N-1:0] l1_flush_live;
 
   // Fill decisions
   reg l1_fill_act;
@@ -320,6 +332,10 @@ module pst_l1tlb (
       .done_idx(l1_fk_idx_q),
       .done_resend(l1_fill_drop),
       .done_mark(l1_fill_mark),
+      .flush_valid(flush_valid),
+      .flush_live(l1_flush_live),
+      .orphan(l1_mq_orph),
+      .mq_orphan(mq_orphan),
       .mreq_valid(mreq_valid),
       .mreq_ready(mreq_ready),
       .mreq(mreq)
@@ -339,6 +355,8 @@ module pst_l1tlb (
       .fill_acc(l1_fk_acc_q),
       .fill_user(l1_fk_user_q),
       .fill_kill(l1_fill_kill_q),
+      .flush_kill(l1_flush_kill),
+      .wait_on(l1_wait_on),
       .sl_ctx(l1_sl_ctx),
       .sl_match(l1_sl_match),
       .s2_match(l1_s2_match),
@@ -505,7 +523,7 @@ module pst_l1tlb (
     for (p = 0; p < NP; p = p + 1) begin
       l1_notice_block[p] = l1_slot_notice[p];
       for (k = 0; k < MQ_N; k = k + 1) begin
-        if (notice_valid && l1_valid_s2[p] && l1_mqvec_s2[p*MQ_N+k] &&
+        if (notice_valid && l1_valid_s2[p] && l1_mqvec_live_s2[p*MQ_N+k] &&
             (k[MQ_ID_W-1:0] == notice_mqid))
           l1_notice_block[p] = 1'b1;
       end
@@ -586,6 +604,34 @@ module pst_l1tlb (
     end
   end
 
+  // Drop orphaned entries from the stage-1 merge compares
+  // A compare made in the flush cycle can name an entry that the flush
+  // orphans, so stage 2 takes the orphan flags again.
+  always @* begin : b_mq_live
+    integer p;
+    for (p = 0; p < NP; p = p + 1) begin
+      l1_mqvec_live_s2[p*MQ_N+:MQ_N]  = l1_mqvec_s2[p*MQ_N+:MQ_N] & ~l1_mq_orph;
+      l1_mqsame_live_s2[p*MQ_N+:MQ_N] = l1_mqsame_s2[p*MQ_N+:MQ_N] & ~l1_mq_orph;
+    end
+  end
+
+  // Find the entries that keep a live waiter through a flush
+  // Waiting slots and stage-2 joins of unflushed ports count. A stage-2
+  // request of a flushed port still allocates or joins, but is no waiter.
+  always @* begin : b_flush_live
+    integer p;
+    integer e;
+    l1_flush_live = {MQ_N{1'b0}};
+    for (p = 0; p < NP; p = p + 1) begin
+      for (e = 0; e < MQ_N; e = e + 1) begin
+        if (!l1_flush_kill[p] &&
+            (l1_wait_on[p*MQ_N+e] ||
+             (l1_to_wait_s2[p] && (l1_wait_idx_s2[p*MQ_ID_W+:MQ_ID_W] == e[MQ_ID_W-1:0]))))
+          l1_flush_live[e] = 1'b1;
+      end
+    end
+  end
+
   // Stage 2, hit and miss routing
   // A miss whose entry was freed since stage 1, or is freed by a fill now,
   // replays instead of joining, because that fill may just have been written.
@@ -615,7 +661,7 @@ module pst_l1tlb (
       l1_tgt_new = 1'b0;
       l1_tgt = {MQ_ID_W{1'b0}};
       for (k = 0; k < MQ_N; k = k + 1) begin
-        if (l1_own_s2[p] ? l1_mqsame_s2[p*MQ_N+k] : l1_mqvec_s2[p*MQ_N+k]) begin
+        if (l1_own_s2[p] ? l1_mqsame_live_s2[p*MQ_N+k] : l1_mqvec_live_s2[p*MQ_N+k]) begin
           l1_tgt_found = 1'b1;
           l1_tgt = k[MQ_ID_W-1:0];
         end
@@ -660,10 +706,11 @@ module pst_l1tlb (
       l1_own_s2 <= {NP{1'b0}};
       l1_fwd_valid_q <= {NP{1'b0}};
     end else begin
-      l1_valid_s2 <= l1_valid_s1;
-      l1_replay_s2 <= l1_rp_sel;
+      // Drop a replay of a flushed port, but never a new lookup
+      l1_valid_s2 <= l1_valid_s1 & ~(l1_rp_sel & l1_flush_kill);
+      l1_replay_s2 <= l1_rp_sel & ~l1_flush_kill;
       l1_own_s2 <= l1_own_s1 & l1_rp_sel;
-      l1_fwd_valid_q <= l1_to_wait_s2;
+      l1_fwd_valid_q <= l1_to_wait_s2 & ~l1_flush_kill;
     end
   end
 

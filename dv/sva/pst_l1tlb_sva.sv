@@ -21,6 +21,15 @@ module pst_l1tlb_sva #(
     input [NUM_PORTS*4-1:0] lk_req_id,
     input [NUM_PORTS-1:0] lk_rsp_valid,
     input [NUM_PORTS*4-1:0] lk_rsp_id,
+    input [NUM_PORTS*2-1:0] lk_rsp_status,
+    input flush_valid,
+    input [NUM_PORTS-1:0] flush_ports,
+    input [7:0] mq_orphan,
+    input [7:0] mq_orph,
+    input [NUM_PORTS*8-1:0] wait_on,
+    input [NUM_PORTS-1:0] s2_to_wait,
+    input [NUM_PORTS*3-1:0] s2_wait_idx,
+    input [1:0] fill_status,
     input mreq_valid,
     input mreq_ready,
     input [MREQ_W-1:0] mreq,
@@ -46,7 +55,11 @@ module pst_l1tlb_sva #(
 );
 
   // Track outstanding lookup IDs per port
+  // A flush closes every ID of its ports that is open and not answered in
+  // its cycle, and marks it cancelled until the ID is accepted again.
   reg [NUM_PORTS*16-1:0] open_q;
+  reg [NUM_PORTS*16-1:0] cancelled_q;
+  reg [NUM_PORTS*16-1:0] fresh_q;
   integer age_q[0:NUM_PORTS*16-1];
   integer p;
   integer i;
@@ -54,17 +67,103 @@ module pst_l1tlb_sva #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q <= '0;
+      cancelled_q <= '0;
+      fresh_q <= '0;
       for (i = 0; i < NUM_PORTS * 16; i = i + 1) age_q[i] <= 0;
     end else begin
+      fresh_q <= '0;
       for (i = 0; i < NUM_PORTS * 16; i = i + 1) begin
         age_q[i] <= open_q[i] ? age_q[i] + 1 : 0;
       end
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
         if (lk_rsp_valid[p]) open_q[p*16+lk_rsp_id[p*4+:4]] <= 1'b0;
-        if (lk_req_valid[p] && lk_req_ready[p]) open_q[p*16+lk_req_id[p*4+:4]] <= 1'b1;
+        if (flush_valid && flush_ports[p]) begin
+          for (i = 0; i < 16; i = i + 1) begin
+            if (open_q[p*16+i] && !(lk_rsp_valid[p] && lk_rsp_id[p*4+:4] == i)) begin
+              open_q[p*16+i] <= 1'b0;
+              cancelled_q[p*16+i] <= 1'b1;
+              age_q[p*16+i] <= 0;
+            end
+          end
+        end
+        if (lk_req_valid[p] && lk_req_ready[p]) begin
+          open_q[p*16+lk_req_id[p*4+:4]] <= 1'b1;
+          cancelled_q[p*16+lk_req_id[p*4+:4]] <= 1'b0;
+          fresh_q[p*16+lk_req_id[p*4+:4]] <= 1'b1;
+        end
       end
     end
   end
+
+  // No answer for a cancelled lookup
+  // A reused ID is answered two cycles after its acceptance at the
+  // earliest, so an answer in the cycle after it belongs to the old lookup.
+  genvar gp;
+  genvar gi;
+  generate
+    for (gp = 0; gp < NUM_PORTS; gp = gp + 1) begin : g_port
+      for (gi = 0; gi < 16; gi = gi + 1) begin : g_id
+        a_no_cancelled_answer :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            lk_rsp_valid[gp] && lk_rsp_id[gp*4+:4] == gi |->
+            !cancelled_q[gp*16+gi] && !fresh_q[gp*16+gi])
+        else $error("pst_l1tlb_sva: port %0d answered cancelled or new id %0d", gp, gi);
+      end
+
+      a_no_cancel_status :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          lk_rsp_valid[gp] |-> lk_rsp_status[gp*2+:2] != 2'd3)
+      else $error("pst_l1tlb_sva: port %0d answered with the cancel status", gp);
+
+      a_no_orphan_join :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          s2_to_wait[gp] |-> !mq_orph[s2_wait_idx[gp*3+:3]])
+      else $error("pst_l1tlb_sva: port %0d joined orphaned entry %0d", gp, s2_wait_idx[gp*3+:3]);
+    end
+  endgenerate
+
+  // Orphan vector
+  // A bit is high only after its request was taken, falls only in the cycle
+  // after the fill of its entry, and is low in every cycle after that fill.
+  // An orphaned entry has no waiting slot.
+  genvar ge;
+  generate
+    for (ge = 0; ge < 8; ge = ge + 1) begin : g_entry
+      a_orphan_fall :
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+          rst_n
+      ) && !mq_orphan[ge] && $past(
+          mq_orphan[ge]
+      ) |-> $past(
+          fill_valid && fill_mqid == ge
+      ))
+      else $error("pst_l1tlb_sva: orphan bit of entry %0d fell without a fill", ge);
+
+      a_orphan_after_fill :
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+          rst_n
+      ) && $past(
+          fill_valid && fill_mqid == ge
+      ) |-> !mq_orphan[ge])
+      else $error("pst_l1tlb_sva: orphan bit of entry %0d high after its fill", ge);
+
+      a_orphan_taken :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          mq_orphan[ge] |-> mq_orph[ge] && !(mreq_valid && mreq[2:0] == ge))
+      else $error("pst_l1tlb_sva: orphan bit of entry %0d high before its request was taken", ge);
+
+      a_orphan_no_waiter :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          mq_orph[ge] |-> (wait_on & ({NUM_PORTS{8'd1}} << ge)) == '0)
+      else $error("pst_l1tlb_sva: a slot waits on orphaned entry %0d", ge);
+    end
+  endgenerate
+
+  // A cancel answer only for an orphan
+  a_cancel_orphan_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid && fill_status == 2'd3 |-> mq_orphan[fill_mqid])
+  else $error("pst_l1tlb_sva: cancel answer for entry %0d, which is not orphaned", fill_mqid);
 
   // Check answers against the open set
   always @(posedge clk) begin
@@ -80,7 +179,7 @@ module pst_l1tlb_sva #(
         end
         if (lk_req_valid[p] && lk_req_ready[p]) begin
           a_id_reuse :
-          assert (!open_q[p*16+lk_req_id[p*4+:4]] ||
+          assert (!open_q[p*16+lk_req_id[p*4+:4]] || (flush_valid && flush_ports[p]) ||
                   (lk_rsp_valid[p] && lk_rsp_id[p*4+:4] == lk_req_id[p*4+:4]))
           else $error("pst_l1tlb_sva: port %0d accepted open id %0d", p, lk_req_id[p*4+:4]);
         end
@@ -314,6 +413,15 @@ bind pst_l1tlb pst_l1tlb_sva #(
     .lk_req_id(lk_req_id),
     .lk_rsp_valid(lk_rsp_valid),
     .lk_rsp_id(lk_rsp_id),
+    .lk_rsp_status(lk_rsp_status),
+    .flush_valid(flush_valid),
+    .flush_ports(flush_ports),
+    .mq_orphan(mq_orphan),
+    .mq_orph(l1_mq_orph),
+    .wait_on(l1_wait_on),
+    .s2_to_wait(l1_to_wait_s2),
+    .s2_wait_idx(l1_wait_idx_s2),
+    .fill_status(fill_rec[RREC_STATUS_LSB+:STATUS_W]),
     .mreq_valid(mreq_valid),
     .mreq_ready(mreq_ready),
     .mreq(mreq),

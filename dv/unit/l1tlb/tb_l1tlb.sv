@@ -43,6 +43,9 @@ module tb_l1tlb;
   wire [NP-1:0] lk_rsp_fault_table;
   wire [NP*VA_W-1:0] lk_rsp_fault_gva;
   wire [NP*PA_W-1:0] lk_rsp_fault_ipa;
+  reg flush_valid;
+  reg [NP-1:0] flush_ports;
+  wire [MQ_ENTRIES-1:0] mq_orphan;
   wire mreq_valid;
   reg mreq_ready;
   wire [MREQ_W-1:0] mreq;
@@ -91,6 +94,9 @@ module tb_l1tlb;
       .lk_rsp_fault_table(lk_rsp_fault_table),
       .lk_rsp_fault_gva(lk_rsp_fault_gva),
       .lk_rsp_fault_ipa(lk_rsp_fault_ipa),
+      .flush_valid(flush_valid),
+      .flush_ports(flush_ports),
+      .mq_orphan(mq_orphan),
       .mreq_valid(mreq_valid),
       .mreq_ready(mreq_ready),
       .mreq(mreq),
@@ -414,6 +420,8 @@ module tb_l1tlb;
     bit user;
     int tag;
     int bc_off;
+    int id;
+    int not_before;
   } dreq_t;
 
   // Descriptor timed against a directed request
@@ -426,6 +434,33 @@ module tb_l1tlb;
   rsp_t res_rsp[int];
   int res_lat[int];
   int res_acc_cyc[int];
+  int tag_acc[int];
+  int res_cancel[int];
+
+  // Flushes: scheduled ones, random ones, and the model's cancel answers
+  int fl_cyc[$];
+  bit [NP-1:0] fl_mask[$];
+  int flush_permille = 0;
+  int cancel_pct = 0;
+  bit force_ao = 0;
+  int flush_count = 0;
+  int cancel_count = 0;
+  int cancel_fill_count = 0;
+  int reuse_count = 0;
+  int orphan_rise_count = 0;
+  int orphan_expect_count = 0;
+  bit notice_flush_arm = 0;
+  int notice_flush_off = 0;
+  bit [NP-1:0] notice_flush_mask;
+  // Orphan bits the contract demands: due cycle, or due after acceptance
+  int orph_due[8];
+  bit orph_on_accept[8];
+  bit orph_hold[8];
+  bit [7:0] orph_prev = '0;
+  int orph_rise_cyc[8];
+  int orph_fall_cyc[8];
+  bit [CTX_W-1:0] mq_key_ctx[8];
+  bit [35:0] mq_key_vpn[8];
 
   // Fills held back by a directed test, released one notice at a time
   bit hold_fills = 0;
@@ -454,6 +489,8 @@ module tb_l1tlb;
   int kill_count = 0;
   bit [MREQ_W-1:0] mreq_log[$];
   int mreq_log_cyc[$];
+  int fill_log_cyc[$];
+  bit [2:0] fill_log_mq[$];
 
   // Model side: in-flight miss answers
   typedef struct {
@@ -558,6 +595,9 @@ module tb_l1tlb;
       fail($sformatf("port %0d response for id %0d that is not open", p, id));
       return;
     end
+    if (cyc - open_cyc[k] < 2)
+      fail($sformatf("port %0d id %0d answered %0d cycle after acceptance", p, id, cyc - open_cyc[k]
+           ));
     open_v[k] = 0;
     answered++;
     if (cyc - open_cyc[k] == 2) lat2_count++;
@@ -670,7 +710,9 @@ module tb_l1tlb;
     it.epoch = epoch;
     it.rec[RREC_EPOCH_LSB+:EPOCH_W] = epoch;
     if (m[MREQ_MARK_LSB]) marked_mreq_count++;
-    if (!model_ao_off && (m[MREQ_MARK_LSB] || (!fixed_latency && $urandom_range(99) < 2))) begin
+    if (!model_ao_off && (m[MREQ_MARK_LSB] || force_ao || (!fixed_latency && $urandom_range(
+            99
+        ) < 2))) begin
       it.rec[RREC_AO_LSB] = 1'b1;
       ao_count++;
     end
@@ -714,6 +756,29 @@ module tb_l1tlb;
   always @(posedge clk) begin
     rsp_t r;
     if (rst_n) begin
+      // Orphan bits: high only between an accepted request and its fill,
+      // raised when due, and held until the fill
+      for (int e = 0; e < 8; e++) begin
+        if (mq_orphan[e] && !orph_prev[e]) begin
+          orphan_rise_count++;
+          orph_rise_cyc[e] = cyc;
+        end
+        if (!mq_orphan[e] && orph_prev[e]) orph_fall_cyc[e] = cyc;
+        if (mq_orphan[e] && !mq_open[e])
+          fail($sformatf("orphan bit of entry %0d high without an accepted, unanswered request", e
+               ));
+        if (orph_due[e] >= 0 && cyc >= orph_due[e]) begin
+          if (!mq_orphan[e])
+            fail($sformatf("orphan bit of entry %0d not raised by cycle %0d", e, orph_due[e]));
+          orph_due[e]  = -1;
+          orph_hold[e] = 1;
+        end
+        if (orph_hold[e] && !mq_orphan[e])
+          fail($sformatf("orphan bit of entry %0d fell before the fill", e));
+      end
+      orph_prev = mq_orphan;
+      if (flush_valid || dut.l1_mq_orph != 0) disturb_cyc = cyc;
+
       // Shootdown acknowledgments
       if (inv_ack) begin
         acks++;
@@ -741,6 +806,21 @@ module tb_l1tlb;
           check_rsp(p, r, lk_rsp_id[p*LK_ID_W+:LK_ID_W]);
         end
       end
+      // A flush cancels the open lookups of its ports not answered above
+      if (flush_valid) begin
+        flush_count++;
+        for (int p = 0; p < NP; p++) begin
+          if (flush_ports[p]) begin
+            for (int id = 0; id < 16; id++) begin
+              if (open_v[p*16+id]) begin
+                open_v[p*16+id] = 0;
+                cancel_count++;
+                if (open_tag[p*16+id] >= 0) res_cancel[open_tag[p*16+id]] = cyc;
+              end
+            end
+          end
+        end
+      end
       // Accepted requests
       for (int p = 0; p < NP; p++) begin
         if (lk_req_valid[p] && lk_req_ready[p]) begin
@@ -755,6 +835,7 @@ module tb_l1tlb;
           open_ctx[k] = csr_ctx;
           open_cyc[k] = cyc;
           open_tag[k] = pend_tag[p];
+          if (pend_tag[p] >= 0) tag_acc[pend_tag[p]] = cyc;
           pg = page_of(csr_ctx, pend_va[p][47:12]);
           if (!seen.exists(pg.id)) seen[pg.id] = pg;
           open_gmin[k] = done_of(pg.id);
@@ -786,12 +867,47 @@ module tb_l1tlb;
         model_mreq(mreq);
         mreq_log.push_back(mreq);
         mreq_log_cyc.push_back(cyc);
+        mq_key_ctx[mreq[MREQ_MQID_LSB+:MQ_ID_W]] = mreq[MREQ_CTX_LSB+:CTX_W];
+        mq_key_vpn[mreq[MREQ_MQID_LSB+:MQ_ID_W]] = mreq[MREQ_VPN_LSB+:PN_W];
+        if (orph_on_accept[mreq[MREQ_MQID_LSB+:MQ_ID_W]]) begin
+          orph_on_accept[mreq[MREQ_MQID_LSB+:MQ_ID_W]] = 0;
+          orph_due[mreq[MREQ_MQID_LSB+:MQ_ID_W]] = cyc + 1;
+        end
       end
       // Fills close their miss-queue ID
       if (fill_valid) begin
         last_fill_cyc = cyc;
+        fill_log_cyc.push_back(cyc);
+        fill_log_mq.push_back(fill_mqid);
         mq_open[fill_mqid] = 0;
+        orph_hold[fill_mqid] = 0;
+        orph_due[fill_mqid] = -1;
+        orph_on_accept[fill_mqid] = 0;
         if (fill_cur.is_err) err_sent[fill_cur.ekey] = cyc;
+      end
+      // An entry whose key no lookup accepted before the flush still holds
+      // is orphaned: by the next cycle, or after its request is taken
+      if (flush_valid) begin
+        for (int e = 0; e < 8; e++) begin
+          bit live;
+          bit [CTX_W-1:0] kc;
+          bit [35:0] kv;
+          bit held;
+          held = mreq_valid && !mreq_ready && (mreq[MREQ_MQID_LSB+:MQ_ID_W] == e);
+          kc   = held ? mreq[MREQ_CTX_LSB+:CTX_W] : mq_key_ctx[e];
+          kv   = held ? mreq[MREQ_VPN_LSB+:PN_W] : mq_key_vpn[e];
+          live = 0;
+          for (int k = 0; k < NP * 16; k++)
+          if (open_v[k] && open_cyc[k] < cyc && open_ctx[k] == kc && open_va[k][47:12] == kv)
+            live = 1;
+          if (!live && mq_open[e] && orph_due[e] < 0 && !orph_hold[e]) begin
+            orph_due[e] = cyc + 1;
+            orphan_expect_count++;
+          end else if (!live && held) begin
+            orph_on_accept[e] = 1;
+            orphan_expect_count++;
+          end
+        end
       end
       // Error events
       if (ras_valid) begin
@@ -873,7 +989,7 @@ module tb_l1tlb;
         direct_due[p] = 0;
         direct_ids[p] = 0;
         for (int s = 0; s < 8; s++) begin
-          if (dut.u_slots.l1_fill_answer[p*8+s]) begin
+          if (dut.u_slots.l1_fill_answer[p*8+s] && !(flush_valid && flush_ports[p])) begin
             direct_due[p] = 1;
             direct_ids[p][dut.u_slots.l1_sl_id_q[p*8+s]] = 1'b1;
           end
@@ -971,6 +1087,8 @@ module tb_l1tlb;
 
   task automatic drive_idle();
     lk_req_valid = '0;
+    flush_valid = 0;
+    flush_ports = '0;
     notice_valid = 0;
     fill_valid = 0;
     sdn_bc_valid = 0;
@@ -1050,6 +1168,20 @@ module tb_l1tlb;
             fill_next   = inflight[i];
             fill_next_v = 1;
             inflight.delete(i);
+            // Answer an orphan with the cancel status now and then
+            if (mq_orphan[fill_next.mqid] && $urandom_range(99) < cancel_pct) begin
+              fill_next.rec = 0;
+              fill_next.rec[RREC_STATUS_LSB+:STATUS_W] = STATUS_CANCELLED;
+              fill_next.rec[RREC_EPOCH_LSB+:EPOCH_W] = fill_next.epoch;
+              fill_next.is_ok = 0;
+              fill_next.is_err = 0;
+              cancel_fill_count++;
+            end
+            if (notice_flush_arm) begin
+              fl_cyc.push_back(cyc + notice_flush_off);
+              fl_mask.push_back(notice_flush_mask);
+              notice_flush_arm = 0;
+            end
           end
           break;
         end
@@ -1072,17 +1204,38 @@ module tb_l1tlb;
         csr_ctx = ctx_pool[ctx_sel];
       end
 
+      // Random flushes, decided ahead of the lookups so that a new lookup can
+      // reuse an ID that the flush frees
+      if (run_random && flush_permille > 0 && $urandom_range(999) < flush_permille) begin
+        fl_cyc.push_back(cyc);
+        fl_mask.push_back((NP == 1) ? 1'b1 : NP'($urandom_range((1 << NP) - 1, 1)));
+      end
+      flush_valid = 0;
+      flush_ports = '0;
+      foreach (fl_cyc[i]) begin
+        if (fl_cyc[i] == cyc) begin
+          flush_valid = 1;
+          flush_ports = flush_ports | fl_mask[i];
+        end
+      end
+
       // Lookup requests
       for (int p = 0; p < NP; p++) begin
+        bit forced;
+        forced = 0;
         if (!pend_v[p]) begin
-          if (dq[p].size() > 0) begin
+          if (dq[p].size() > 0 && dq[p][0].not_before <= cyc) begin
             dreq_t d;
             d = dq[p].pop_front();
             pend_v[p] = 1;
-            pend_va[p] = d.va;
-            pend_acc[p] = (IS_ITLB != 0) ? ACC_FETCH : d.acc;
+            if (d.id >= 0) begin
+              forced = 1;
+              pend_id[p] = 4'(d.id);
+            end
+            pend_va[p]   = d.va;
+            pend_acc[p]  = (IS_ITLB != 0) ? ACC_FETCH : d.acc;
             pend_user[p] = d.user;
-            pend_tag[p] = d.tag;
+            pend_tag[p]  = d.tag;
             if (d.bc_off >= 0) begin
               force_pending = 1;
               force_cyc = cyc + d.bc_off;
@@ -1095,11 +1248,21 @@ module tb_l1tlb;
             pend_user[p] = ($urandom_range(99) < 50);
             pend_tag[p] = -1;
           end
-          if (pend_v[p]) begin
+          if (pend_v[p] && !forced) begin
             int id;
             id = $urandom_range(15);
             for (int t = 0; t < 16 && id_busy(p, id); t++) id = (id + 1) % 16;
-            if (id_busy(p, id)) pend_v[p] = 0;
+            // A flush of the port now frees every open ID
+            if (flush_ports[p] && $urandom_range(1)) begin
+              for (int t = 0; t < 16; t++) begin
+                if (open_v[p*16+t]) begin
+                  id = t;
+                  reuse_count++;
+                  break;
+                end
+              end
+            end
+            if (id_busy(p, id) && !(flush_ports[p] && open_v[p*16+id])) pend_v[p] = 0;
             else pend_id[p] = 4'(id);
           end
         end
@@ -1108,6 +1271,14 @@ module tb_l1tlb;
         lk_req_va[p*VA_W+:VA_W] = pend_va[p];
         lk_req_acc[p*ACC_W+:ACC_W] = pend_acc[p];
         lk_req_user[p] = pend_user[p];
+      end
+
+      // Retire the flushes driven now
+      for (int i = fl_cyc.size() - 1; i >= 0; i--) begin
+        if (fl_cyc[i] <= cyc) begin
+          fl_cyc.delete(i);
+          fl_mask.delete(i);
+        end
       end
 
       // Shootdown broadcast
@@ -1172,7 +1343,14 @@ module tb_l1tlb;
     end
     inflight.delete();
     fill_next_v = 0;
-    for (int i = 0; i < 8; i++) mq_open[i] = 0;
+    for (int i = 0; i < 8; i++) begin
+      mq_open[i] = 0;
+      orph_due[i] = -1;
+      orph_on_accept[i] = 0;
+      orph_hold[i] = 0;
+    end
+    fl_cyc.delete();
+    fl_mask.delete();
     batch_wait_ack = 0;
     batch_len = 0;
     batch_pos = 0;
@@ -1229,9 +1407,30 @@ module tb_l1tlb;
     d.user = user;
     d.tag = tag_next++;
     d.bc_off = -1;
+    d.id = -1;
+    d.not_before = 0;
     dq[p].push_back(d);
     return d.tag;
   endfunction
+
+  // Lookup presented from a given cycle on, with a chosen ID
+  function automatic int push_at(int p, bit [47:0] va, bit [1:0] acc, bit user, int id, int at);
+    dreq_t d;
+    d.va = va;
+    d.acc = acc;
+    d.user = user;
+    d.tag = tag_next++;
+    d.bc_off = -1;
+    d.id = id;
+    d.not_before = at;
+    dq[p].push_back(d);
+    return d.tag;
+  endfunction
+
+  task automatic sched_flush(int at, bit [NP-1:0] mask);
+    fl_cyc.push_back(at);
+    fl_mask.push_back(mask);
+  endtask
 
   // Find a fresh 4 KiB nested page with the wanted attributes
   function automatic bit [47:0] find_page(bit [CTX_W-1:0] ctx, int want, int salt);
@@ -1567,6 +1766,8 @@ module tb_l1tlb;
       d.user = 0;
       d.tag = tag_next++;
       d.bc_off = off;
+      d.id = -1;
+      d.not_before = 0;
       dq[0].push_back(d);
       wait_tag(d.tag, 200);
       $display("  latency %0d", res_lat[d.tag]);
@@ -2419,6 +2620,576 @@ module tb_l1tlb;
     fixed_latency = 0;
   endtask
 
+  // Flush tests
+
+  task automatic wait_done(int tag, int limit);
+    int t0;
+    t0 = cyc;
+    while (!res_rsp.exists(
+        tag
+    ) && !res_cancel.exists(
+        tag
+    )) begin
+      @(posedge clk);
+      if (cyc - t0 > limit) begin
+        fail($sformatf("directed request %0d neither answered nor cancelled", tag));
+        return;
+      end
+    end
+  endtask
+
+  // Check one lookup against the cancellation rule
+  // A lookup accepted in cycle a is cancelled by a flush of its port in
+  // cycle t exactly when a < t and it is still unanswered at the end of t.
+  task automatic expect_fate(int tag, bit want_cancel, string what);
+    if (want_cancel && res_rsp.exists(tag))
+      fail($sformatf(
+           "%s: answered at cycle %0d, expected cancelled", what, res_acc_cyc[tag] + res_lat[tag]));
+    if (want_cancel && !res_cancel.exists(tag)) fail($sformatf("%s: not cancelled", what));
+    if (!want_cancel && !res_rsp.exists(tag)) fail($sformatf("%s: not answered", what));
+  endtask
+
+  task automatic expect_accept(int tag, int at, string what);
+    if (!tag_acc.exists(tag)) fail($sformatf("%s: never accepted", what));
+    else if (tag_acc[tag] != at)
+      fail($sformatf("%s: accepted at cycle %0d, planned %0d", what, tag_acc[tag], at));
+  endtask
+
+  // Miss-queue entry and acceptance cycle of the first miss request of a page since a cycle
+  function automatic int first_send(bit [47:0] va, int since, output int at);
+    at = -1;
+    foreach (mreq_log[i]) begin
+      if (mreq_log[i][MREQ_VPN_LSB+:PN_W] == va[47:12] && mreq_log_cyc[i] >= since) begin
+        at = mreq_log_cyc[i];
+        return int'(mreq_log[i][MREQ_MQID_LSB+:MQ_ID_W]);
+      end
+    end
+    return -1;
+  endfunction
+
+  // First fill of a miss-queue entry after a cycle
+  function automatic int fill_after(int e, int since);
+    foreach (fill_log_cyc[i])
+    if (fill_log_mq[i] == e && fill_log_cyc[i] > since) return fill_log_cyc[i];
+    return -1;
+  endfunction
+
+  task automatic settle(int cycles);
+    repeat (cycles) @(posedge clk);
+    drain(600);
+    repeat (4) @(posedge clk);
+  endtask
+
+  // A hit flushed at every offset from its acceptance, with the ID reused
+  task automatic test_flush_hit();
+    bit [CTX_W-1:0] c;
+    bit [47:0] va;
+    bit [47:0] vb;
+    int t0;
+    int tl;
+    int tn;
+    int a;
+    int t;
+    int r_at;
+    int nid;
+    bit want;
+    bit [NP-1:0] mask;
+    string what;
+    string how;
+    c = ctx_pool[2];
+    csr_ctx = c;
+    fixed_latency = 1;
+    repeat (3) @(posedge clk);
+    va = find_page(c, 2, 100);
+    vb = find_page(c, 2, 101);
+    t0 = push_req(0, va, ACC_LOAD, 0);
+    wait_tag(t0, 200);
+    t0 = push_req(0, vb, ACC_LOAD, 0);
+    wait_tag(t0, 200);
+    drain(200);
+    for (int port = 0; port < NP; port++) begin
+      for (int mk = 0; mk < ((NP > 1) ? 3 : 1); mk++) begin
+        mask = (mk == 0) ? NP'(1 << port) : (mk == 1) ? NP'(1 << (1 - port)) : '1;
+        for (int off = -1; off <= 3; off++) begin
+          for (int reuse = 0; reuse < 3; reuse++) begin
+            a = cyc + 3;
+            t = a + off;
+            // A hit is answered in cycle a + 2
+            want = mask[port] && (a < t) && (a + 2 > t);
+            r_at = t + reuse - 1;
+            nid = ((reuse > 0) && (want || a + 2 <= r_at)) ? 5 : 9;
+            if (nid != 5) how = "no reuse";
+            else if (reuse == 1) how = "ID reused in the flush cycle";
+            else how = "ID reused in the next cycle";
+            what = $sformatf(
+                "hit on port %0d, mask %b, flush %0d cycles after acceptance, %s",
+                port,
+                mask,
+                off,
+                how
+            );
+            $display("flush_hit: %s", what);
+            tl = push_at(port, va + 48'(8 * (off + 2)), ACC_LOAD, 0, 5, a);
+            // Without reuse the next lookup comes in the flush cycle or later
+            tn = push_at(port, vb + 48'h100, ACC_LOAD, 0, nid,
+                         (nid == 5) ? r_at : ((t > a) ? t : a + 1));
+            sched_flush(t, mask);
+            wait_done(tl, 100);
+            wait_done(tn, 100);
+            settle(2);
+            expect_accept(tl, a, what);
+            if (nid == 5) expect_accept(tn, r_at, {what, ", reuse"});
+            expect_fate(tl, want, what);
+            expect_fate(tn, 0, {what, ", next lookup"});
+            if (res_rsp.exists(tn) && res_lat[tn] != 2)
+              fail($sformatf(
+                   "%s: next lookup took %0d cycles, expected a hit in 2", what, res_lat[tn]));
+          end
+        end
+      end
+    end
+    fixed_latency = 0;
+  endtask
+
+  // A miss flushed at every offset up to and after its fill
+  // Kind 0 answers the orphan with the cancel status, kind 1 with a
+  // translation, kind 2 with an answer-only translation and kind 3 with a
+  // fault. Timing follows the L2-hit row of the latency table: miss request
+  // in cycle a + 2, notice in a + 7, fill in a + 8 and answer in a + 9.
+  task automatic test_flush_miss();
+    bit [CTX_W-1:0] c;
+    bit [47:0] va;
+    bit [47:0] vb;
+    int t0;
+    int tl;
+    int tn;
+    int tr;
+    int tp;
+    int a;
+    int t;
+    int port;
+    int e;
+    int sent_at;
+    int exp_rise;
+    int sends;
+    int marked;
+    int cancels;
+    bit want;
+    bit user;
+    string what;
+    string kinds[4] = '{"cancel answer", "translation", "answer-only translation", "fault"};
+    c = ctx_pool[2];
+    csr_ctx = c;
+    fixed_latency = 1;
+    repeat (3) @(posedge clk);
+    vb = find_page(c, 2, 110);
+    t0 = push_req(0, vb, ACC_LOAD, 0);
+    wait_tag(t0, 200);
+    drain(200);
+    for (int off = 0; off <= 10; off++) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        port = (off + kind) % NP;
+        user = (kind == 3);
+        va = find_page(c, (kind == 3) ? 1 : 2, 120 + off * 4 + kind);
+        cancel_pct = (kind == 0) ? 100 : 0;
+        force_ao = (kind == 2);
+        a = cyc + 3;
+        t = a + off;
+        want = (a < t) && (a + 9 > t);
+        what = $sformatf(
+            "miss on port %0d answered by a %s, flush %0d cycles after acceptance",
+            port,
+            kinds[kind],
+            off
+        );
+        $display("flush_miss: %s", what);
+        cancels = cancel_fill_count;
+        tl = push_at(port, va, ACC_LOAD, user, 3, a);
+        // Reuse the ID in the flush cycle when the flush cancels the miss
+        tn = push_at(port, vb + 48'h200, ACC_LOAD, 0, want ? 3 : 4, want ? t : a + 1);
+        // Look the page up again from the flush cycle on, which must not join the orphan
+        tp = -1;
+        if (kind == 1 && want) tp = push_at(NP - 1 - port, va + 48'h10, ACC_LOAD, 0, 6, t);
+        sched_flush(t, NP'(1 << port));
+        wait_done(tl, 100);
+        wait_done(tn, 100);
+        if (tp >= 0) wait_done(tp, 100);
+        settle(20);
+        force_ao   = 0;
+        cancel_pct = 0;
+        expect_accept(tl, a, what);
+        expect_fate(tl, want, what);
+        expect_fate(tn, 0, {what, ", next lookup"});
+        if (res_rsp.exists(tn) && res_lat[tn] != 2)
+          fail($sformatf("%s: next lookup took %0d cycles, expected 2", what, res_lat[tn]));
+        if (!want && res_rsp.exists(tl) && res_lat[tl] != 9)
+          fail($sformatf("%s: answered in %0d cycles, expected 9", what, res_lat[tl]));
+        if (tp >= 0) begin
+          expect_fate(tp, 0, {what, ", lookup of the page from the flush cycle"});
+          sends = sends_since(va, a, marked);
+          if (tag_acc.exists(tp) && tag_acc[tp] <= a + 6 && sends != 2)
+            fail($sformatf(
+                 "%s: %0d miss requests, expected one more for the later lookup", what, sends));
+        end
+
+        // Orphan bit: up by the cycle after both the flush and the request's
+        // acceptance, down in the cycle after the fill
+        e = first_send(va, a, sent_at);
+        if (e < 0) fail($sformatf("%s: no miss request", what));
+        else if (want && t < a + 8) begin
+          exp_rise = ((t > sent_at) ? t : sent_at) + 1;
+          $display(
+              "  entry %0d sent at %0d, orphan bit up at %0d, down at %0d (expected up at %0d)", e,
+              sent_at, orph_rise_cyc[e], orph_fall_cyc[e], exp_rise);
+          if (orph_rise_cyc[e] != exp_rise)
+            fail($sformatf(
+                 "%s: orphan bit up at %0d, expected %0d", what, orph_rise_cyc[e], exp_rise));
+          if (orph_fall_cyc[e] != fill_after(e, sent_at) + 1)
+            fail($sformatf(
+                 "%s: orphan bit down at %0d, fill at %0d",
+                 what,
+                 orph_fall_cyc[e],
+                 fill_after(
+                     e, sent_at
+                 )
+                 ));
+          // The model answers with the cancel status when the bit is up at the notice
+          if (kind == 0 && exp_rise <= a + 7 && cancel_fill_count != cancels + 1)
+            fail($sformatf("%s: no cancel answer sent", what));
+        end else if (orph_rise_cyc[e] >= a)
+          fail($sformatf("%s: orphan bit of entry %0d raised at %0d", what, e, orph_rise_cyc[e]));
+        if (dut.l1_mq_busy != 0)
+          fail($sformatf("%s: miss queue %b not free", what, dut.l1_mq_busy));
+
+        // Look the page up again: a written translation hits, nothing else does
+        tr = push_req(port, va + 48'h8, ACC_LOAD, 0);
+        wait_tag(tr, 200);
+        drain(200);
+        sends = sends_since(va, a, marked);
+        $display("  next lookup of the page took %0d cycles, %0d miss requests in all",
+                 res_lat[tr], sends);
+        if (kind == 1 || (kind == 0 && !want) || (kind == 0 && cancel_fill_count == cancels)) begin
+          if (res_lat[tr] != 2) fail($sformatf("%s: written translation does not hit", what));
+        end else if (kind == 3) begin
+          if (res_lat[tr] == 2) fail($sformatf("%s: page hit after a fault", what));
+        end else if (res_lat[tr] == 2)
+          fail($sformatf("%s: page hit after a %s", what, kinds[kind]));
+        repeat (2) @(posedge clk);
+      end
+    end
+    fixed_latency = 0;
+  endtask
+
+  // Replays flushed at every offset
+  // Case 0 is a store merged behind a load on a clean page, which fails the
+  // dirty check at the load's fill and replays. Case 1 is a miss parked for
+  // a free entry behind eight held misses. An undisturbed run of each case
+  // gives the store's or parked miss's answer cycle r, and the flush of its
+  // port in cycle t must cancel it exactly when a < t < r.
+  task automatic flush_replay_case(int kind, int off, int salt, output int r_off,
+                                   output int tag_out);
+    bit [CTX_W-1:0] c;
+    bit [47:0] va;
+    bit [47:0] vb;
+    bit [47:0] pages[$];
+    int held[$];
+    int tl;
+    int ts;
+    int tn;
+    int a;
+    int t;
+    int sent;
+    int rel;
+    string what;
+    c = (kind == 0) ? ctx_pool[2] : ctx_pool[3];
+    csr_ctx = c;
+    vb = find_page(c, 2, salt + 9);
+    tn = push_req(0, vb, ACC_LOAD, 0);
+    wait_tag(tn, 200);
+    drain(200);
+    if (kind == 0) what = "store replay after a clean-page fill";
+    else what = "miss parked on a full miss queue";
+    what = $sformatf("%s, flush %0d cycles from the reference", what, off);
+    if (off > -100) $display("flush_replay: %s", what);
+    if (kind == 0) begin
+      va = find_page(c, 0, salt);
+      a  = cyc + 3;
+      tl = push_at(0, va, ACC_LOAD, 0, 1, a);
+      ts = push_at(1, va + 48'h8, ACC_STORE, 0, 2, a);
+      t  = a + off;
+    end else begin
+      hold_fills = 1;
+      release_count = 0;
+      sent = mreq_count;
+      for (int i = 0; i < 8; i++) begin
+        pages.push_back(find_page(c, 2, salt + i));
+        held.push_back(push_req(0, pages[i], ACC_LOAD, 0));
+      end
+      wait_sent(sent + 8, 200, "eight held misses");
+      va  = find_page(c, 2, salt + 8);
+      a   = cyc + 3;
+      ts  = push_at(1, va, ACC_LOAD, 0, 2, a);
+      // Release the first held fill ten cycles after the parked miss
+      rel = a + 10;
+      t   = a + off;
+    end
+    if (off > -100) begin
+      sched_flush(t, 2'b10);
+      // Reuse the store's ID in the flush cycle or the next one
+      tn = push_at(1, vb + 48'h40, ACC_LOAD, 0, (a < t) ? 2 : 3, (a < t) ? t + (off % 2) : a + 1);
+    end
+    if (kind == 1) begin
+      while (cyc < rel) @(posedge clk);
+      release_count = 1;
+      repeat (30) @(posedge clk);
+      hold_fills = 0;
+      foreach (held[i]) wait_tag(held[i], 400);
+    end
+    wait_done(ts, 400);
+    if (off > -100) wait_done(tn, 400);
+    if (kind == 0) wait_done(tl, 400);
+    settle(20);
+    expect_accept(ts, a, what);
+    tag_out = ts;
+    r_off   = res_rsp.exists(ts) ? res_acc_cyc[ts] + res_lat[ts] - a : -1;
+    if (kind == 0) expect_fate(tl, 0, {what, ", load"});
+    if (off > -100) expect_fate(tn, 0, {what, ", next lookup"});
+  endtask
+
+  task automatic test_flush_replay();
+    int r_off;
+    int ts;
+    int dummy;
+    bit want;
+    int cancelled;
+    fixed_latency = 1;
+    if (NP < 2 || IS_ITLB != 0) begin
+      fail("the replay flush cases need a DTLB with two ports");
+      return;
+    end
+    repeat (3) @(posedge clk);
+    for (int kind = 0; kind < 2; kind++) begin
+      // Undisturbed reference
+      flush_replay_case(kind, -100, 200 + kind * 40, r_off, ts);
+      $display("flush_replay: case %0d answered %0d cycles after acceptance without a flush", kind,
+               r_off);
+      if (r_off < 0) begin
+        fail("reference case not answered");
+        continue;
+      end
+      cancelled = 0;
+      for (int off = 0; off <= r_off + 1; off++) begin
+        flush_replay_case(kind, off, 300 + kind * 1000 + off * 12, dummy, ts);
+        want = (off > 0) && (off < r_off);
+        expect_fate(ts, want, $sformatf("case %0d offset %0d", kind, off));
+        if (want) cancelled++;
+      end
+      $display("PERF l1_flush_replay_case%0d_cancelled=%0d of %0d offsets", kind, cancelled,
+               r_off + 2);
+    end
+    fixed_latency = 0;
+  endtask
+
+  // A flush in the notice cycle, the fill cycle and the late fill kill cycle
+  // Two waiters sit on port 0 and one on the last port. A covering
+  // descriptor in the fill cycle kills the fill in the next cycle when kill
+  // is set. The flush masks port 0 only.
+  task automatic test_flush_kill();
+    bit [CTX_W-1:0] c;
+    bit [47:0] va;
+    int w0;
+    int w1;
+    int w2;
+    int sent;
+    int rel;
+    int fill_at;
+    int kills;
+    string what;
+    c = ctx_pool[2];
+    csr_ctx = c;
+    fixed_latency = 1;
+    repeat (3) @(posedge clk);
+    for (int kill = 0; kill < 2; kill++) begin
+      for (int off = 0; off <= 2; off++) begin
+        what = $sformatf("flush of port 0 %0d cycles after the notice, fill %s", off,
+                         kill ? "killed" : "stands");
+        $display("flush_kill: %s", what);
+        va = find_page(c, 2, 400 + kill * 8 + off);
+        hold_fills = 1;
+        release_count = 0;
+        sent = mreq_count;
+        w0 = push_req(0, va, ACC_LOAD, 0);
+        w1 = push_req(0, va + 48'h40, ACC_LOAD, 0);
+        w2 = push_req(NP - 1, va + 48'h80, ACC_LOAD, 0);
+        wait_sent(sent + 1, 200, what);
+        kills = kill_count;
+        if (kill) begin
+          force_desc = 0;
+          force_desc[INVD_TYPE_LSB+:INV_TYPE_W] = INV_GUEST_VA;
+          force_desc[INVD_PAGE_LSB+:PN_W] = va[47:12];
+          force_desc[INVD_TAGID_LSB+:TAGID_W] = c[CTX_TAGID_LSB+:TAGID_W];
+          force_desc[INVD_VMID_LSB+:VMID_W] = c[CTX_VMID_LSB+:VMID_W];
+          fill_bc_off = 0;
+          fill_bc_arm = 1;
+        end
+        notice_flush_off = off;
+        notice_flush_mask = NP'(1);
+        notice_flush_arm = 1;
+        rel = cyc;
+        release_count = 1;
+        hold_fills = 0;
+        while (last_fill_cyc < rel) @(posedge clk);
+        fill_at = last_fill_cyc;
+        wait_done(w0, 400);
+        wait_done(w1, 400);
+        wait_done(w2, 400);
+        settle(10);
+        if (kill && kill_count != kills + 1) fail($sformatf("%s: fill not killed", what));
+        // Only a direct answer of a standing fill, sent in the cycle after
+        // the fill, is out by the end of a flush in that cycle
+        begin
+          int port0[$];
+          int got;
+          port0 = '{w0, w1};
+          if (NP == 1) port0.push_back(w2);
+          else expect_fate(w2, 0, {what, ", waiter on the other port"});
+          got = 0;
+          foreach (port0[i]) begin
+            if (res_rsp.exists(port0[i])) got++;
+            else expect_fate(port0[i], 1, {what, ", waiter on port 0"});
+          end
+          if (got != ((off == 2 && !kill) ? 1 : 0))
+            fail($sformatf("%s: %0d waiters on port 0 answered", what, got));
+        end
+        $display("  fill at %0d, flush at %0d, answered %0d %0d %0d", fill_at, fill_at - 1 + off,
+                 res_rsp.exists(w0), res_rsp.exists(w1), res_rsp.exists(w2));
+        if (dut.l1_mq_busy != 0)
+          fail($sformatf("%s: miss queue %b not free", what, dut.l1_mq_busy));
+      end
+    end
+    fixed_latency = 0;
+  endtask
+
+  // Masks, an idle port, an empty mask, consecutive flushes and orphans in send state
+  task automatic test_flush_masks();
+    bit [CTX_W-1:0] c;
+    bit [47:0] va;
+    bit [47:0] vb;
+    bit [47:0] vc;
+    bit [47:0] vd;
+    int ta;
+    int tb;
+    int tc;
+    int a;
+    int sends;
+    int marked;
+    string what;
+    c = ctx_pool[2];
+    csr_ctx = c;
+    fixed_latency = 1;
+    repeat (3) @(posedge clk);
+    vb = find_page(c, 2, 500);
+    tb = push_req(0, vb, ACC_LOAD, 0);
+    wait_tag(tb, 200);
+    drain(200);
+
+    // Misses on every port, flushed together while they wait
+    what = "misses on every port flushed together";
+    $display("flush_masks: %s", what);
+    a  = cyc + 3;
+    ta = push_at(0, find_page(c, 2, 501), ACC_LOAD, 0, 1, a);
+    tc = push_at(NP - 1, find_page(c, 2, 502), ACC_LOAD, 0, 2, a + 1);
+    sched_flush(a + 4, '1);
+    wait_done(ta, 100);
+    wait_done(tc, 100);
+    settle(20);
+    expect_fate(ta, 1, what);
+    expect_fate(tc, 1, what);
+    if (dut.l1_mq_busy != 0) fail($sformatf("%s: miss queue %b not free", what, dut.l1_mq_busy));
+
+    // A flush of an idle port, and a flush with an empty mask
+    for (int k = 0; k < ((NP > 1) ? 2 : 1); k++) begin
+      if (k == 0) what = "flush with an empty mask";
+      else what = "flush of the idle port";
+      $display("flush_masks: %s", what);
+      va = find_page(c, 2, 503 + k);
+      a  = cyc + 3;
+      ta = push_at(0, va, ACC_LOAD, 0, 1, a);
+      for (int i = 1; i < 10; i++) sched_flush(a + i, (k == 0) ? '0 : NP'(2));
+      wait_done(ta, 100);
+      settle(4);
+      expect_fate(ta, 0, what);
+      if (res_rsp.exists(ta) && res_lat[ta] != 9)
+        fail($sformatf("%s: miss took %0d cycles, expected 9", what, res_lat[ta]));
+      for (int e = 0; e < 8; e++)
+      if (orph_rise_cyc[e] >= a) fail($sformatf("%s: orphan bit of entry %0d rose", what, e));
+    end
+
+    // Flushes in consecutive cycles over a stream of hits
+    what = "flushes in two consecutive cycles";
+    $display("flush_masks: %s", what);
+    a  = cyc + 3;
+    ta = push_at(0, vb + 48'h10, ACC_LOAD, 0, 1, a);
+    tb = push_at(0, vb + 48'h20, ACC_LOAD, 0, 2, a + 1);
+    tc = push_at(0, vb + 48'h30, ACC_LOAD, 0, 1, a + 2);
+    sched_flush(a + 1, NP'(1));
+    sched_flush(a + 2, NP'(1));
+    wait_done(ta, 100);
+    wait_done(tb, 100);
+    wait_done(tc, 100);
+    settle(4);
+    expect_accept(ta, a, what);
+    expect_accept(tb, a + 1, what);
+    expect_accept(tc, a + 2, what);
+    expect_fate(ta, 1, {what, ", lookup before the first"});
+    expect_fate(tb, 1, {what, ", lookup in the first"});
+    expect_fate(tc, 0, {what, ", lookup in the second"});
+
+    // Orphans whose requests wait behind a slow miss request port
+    what = "three misses behind a slow miss request port, flushed";
+    $display("flush_masks: %s", what);
+    ready_period = 16;
+    while (cyc % 16 != 5) @(posedge clk);
+    a  = cyc + 3;
+    va = find_page(c, 2, 510);
+    vc = find_page(c, 2, 511);
+    ta = push_at(0, va, ACC_LOAD, 0, 1, a);
+    tb = push_at(0, vc, ACC_LOAD, 0, 2, a + 1);
+    vd = find_page(c, 2, 512);
+    tc = push_at(0, vd, ACC_LOAD, 0, 3, a + 2);
+    sched_flush(a + 5, NP'(1));
+    wait_done(ta, 100);
+    wait_done(tb, 100);
+    wait_done(tc, 100);
+    repeat (60) @(posedge clk);
+    settle(4);
+    ready_period = 1;
+    expect_fate(ta, 1, what);
+    expect_fate(tb, 1, what);
+    expect_fate(tc, 1, what);
+    sends = sends_since(va, a, marked) + sends_since(vc, a, marked) + sends_since(vd, a, marked);
+    $display("  %0d of the three miss requests sent", sends);
+    if (sends < 1) fail($sformatf("%s: the request on mreq was withdrawn", what));
+    if (dut.l1_mq_busy != 0) fail($sformatf("%s: miss queue %b not free", what, dut.l1_mq_busy));
+    fixed_latency = 0;
+  endtask
+
+  // Random traffic with flushes and cancel answers
+  task automatic test_flush_random();
+    flush_permille = 12;
+    cancel_pct = 50;
+    test_random(0, 0);
+    flush_permille = 0;
+    cancel_pct = 0;
+    $display(
+        "PERF l1_flush_random flushes=%0d cancelled=%0d cancel_answers=%0d orphan_rises=%0d expected_orphans=%0d reused_ids=%0d",
+        flush_count, cancel_count, cancel_fill_count, orphan_rise_count, orphan_expect_count,
+        reuse_count);
+    if (flush_count == 0 || cancel_count == 0 || cancel_fill_count == 0 || orphan_rise_count == 0 ||
+        reuse_count == 0 || orphan_expect_count == 0)
+      fail("flush paths not reached");
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     else void'($urandom(seed));
@@ -2461,6 +3232,12 @@ module tb_l1tlb;
       "fill_desc": test_fill_desc();
       "mark_slots": test_mark_slots();
       "mark_send": test_mark_send();
+      "flush_hit": test_flush_hit();
+      "flush_miss": test_flush_miss();
+      "flush_replay": test_flush_replay();
+      "flush_kill": test_flush_kill();
+      "flush_masks": test_flush_masks();
+      "flush_random": test_flush_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -2472,6 +3249,10 @@ module tb_l1tlb;
     $display(
         "marked miss requests %0d answer-only fills %0d fill kills %0d writes checked %0d marked joins of unmarked entries %0d",
         marked_mreq_count, ao_count, kill_count, mark_checks, cov_mark_join);
+    $display(
+        "flushes %0d cancelled lookups %0d cancel answers %0d orphan rises %0d orphans expected %0d reused ids %0d",
+        flush_count, cancel_count, cancel_fill_count, orphan_rise_count, orphan_expect_count,
+        reuse_count);
     $display("invalidation types: %0d %0d %0d %0d %0d %0d %0d %0d", inv_type_count[0],
              inv_type_count[1], inv_type_count[2], inv_type_count[3], inv_type_count[4],
              inv_type_count[5], inv_type_count[6], inv_type_count[7]);
