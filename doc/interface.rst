@@ -1967,8 +1967,9 @@ value stays counted, so no error is lost to a clear. Errors lost while the
 counter was saturated are not recovered.
 
 ``CANCEL_COUNT`` counts every walk that a flush cancelled (see
-`Flushes`_), with the same saturation, read and subtract rules as
-``COUNTn``. A cancellation is not an error, so it sets no ``IRQ_STATUS`` bit
+`Flushes`_), with the same saturation and subtract rules as ``COUNTn``. A
+read whose access phase is 18 or more cycles after a flush includes every
+walk that the flush cancelled. A cancellation is not an error, so it sets no ``IRQ_STATUS`` bit
 and leaves the error log alone.
 
 The error log keeps the first event (class, source, core and address) until

@@ -2,10 +2,12 @@ Error reporting
 ===============
 
 ``pst_ras`` gathers the error events of every unit, counts them per class,
-keeps the first one in a log, and drives the error interrupt. The registers
-that show this state (``IRQ_STATUS``, ``IRQ_ENABLE``, ``ERRLOG_*`` and
-``COUNTn``) are decoded in ``pst_csr``, and the classes and the meaning of
-each logged address are given in the interface specification, section RAS.
+keeps the first one in a log, and drives the error interrupt. It also counts
+the walks that flushes cancel. The registers that show this state
+(``IRQ_STATUS``, ``IRQ_ENABLE``, ``ERRLOG_*``, ``COUNTn`` and
+``CANCEL_COUNT``) are decoded in ``pst_csr``, and the classes and the meaning
+of each logged address are given in the interface specification, section
+RAS.
 
 Sources
 -------
@@ -62,6 +64,26 @@ therefore removes exactly the value that the counter held in cycle
 ``t - 1``, which is the access phase of the ``COUNTn`` write, and every
 error is counted either in that value or after the clear.
 
+Cancelled walks
+---------------
+
+The walker pulses its ``cancel_count`` output for one cycle for every
+``STATUS_CANCELLED`` result that it returns. ``pst_ras`` takes the pulse on
+``walk_cancel`` and counts it in a 32-bit counter of its own, which it drives
+to ``pst_csr`` on ``cancel_count`` for the ``CANCEL_COUNT`` register. The
+pulse passes the same two registers as an error, so a pulse in cycle ``e`` is
+in the counter from cycle ``e + 2`` on. The counter saturates at
+``0xFFFFFFFF``.
+
+A ``csr_cancel_clear`` pulse in cycle ``t`` loads the counter with the pulses
+of cycles ``t - 2`` and ``t - 1``, exactly as a ``csr_count_clear`` pulse
+does for ``COUNTn``. A write to ``CANCEL_COUNT`` therefore subtracts the value
+held in its access phase, and a cancellation in any cycle around the write
+is counted once, either in that value or after it.
+
+A cancellation is not an error. The pulse sets no ``irq_status`` bit, adds
+to no ``COUNTn`` register and leaves the log alone.
+
 Interrupt
 ---------
 
@@ -99,7 +121,8 @@ if the log had been empty.
 Reset
 -----
 
-Reset clears the counters, the status, the log and ``err_irq``.
+Reset clears the counters, ``CANCEL_COUNT`` included, the status, the log
+and ``err_irq``.
 
 Verification
 ------------
@@ -117,6 +140,20 @@ first entry must be one of the events of its cycle with the matching source
 code. It loads the counters close to the top through the hierarchy to reach
 saturation, resets the block in mid-traffic, and fails unless saturation,
 overflow, several log captures and the interrupt occurred.
+
+The same reference checks the cancel counter in every cycle. Random cancel
+pulses and clears run through all phases, and directed cases compare the
+counter with values written into the test: six pulses in nine cycles, a
+clear in the fourth cycle of seven pulses, a clear against pulses in its own
+cycle and the two before it, a clear followed by a pulse, saturation from
+three below the top, and a clear of the saturated counter. After 40 pulses
+with every interrupt enabled, the status, the interrupt, the log and the
+error counters must still be clear. The test fails unless the cancel counter
+saturated and was cleared at least ten times.
+
+The path from an APB write of ``CANCEL_COUNT`` to the clear is tested
+together with ``pst_csr`` by ``csr_cancel_count`` (see the register block
+guide, Verification).
 
 .. list-table::
    :header-rows: 1

@@ -58,6 +58,9 @@ Outputs to the other units
    * - ``csr_count_clear``
      - 8
      - One-cycle pulse for the ``COUNTn`` register written
+   * - ``csr_cancel_clear``
+     - 1
+     - One-cycle pulse for a write to ``CANCEL_COUNT``
    * - ``csr_ras_valid``, ``csr_ras_event``
      - 1, ``RASE_W``
      - APB error event
@@ -65,6 +68,21 @@ Outputs to the other units
 The clear pulses come from flops and are high in the cycle after the access
 phase, so ``pst_ras`` has applied them before the access phase of the next
 transfer.
+
+Counters
+--------
+
+``COUNTn`` and ``CANCEL_COUNT`` read the counters of ``pst_ras``. Any write
+with full strobes subtracts the value that the counter held in the write's
+access phase, whatever the write data, and a read returns every event that
+reached ``pst_ras`` at least two cycles before the access phase. To read and
+clear a counter without losing an event, you read it and then write any
+value to it. The events that arrive between the two transfers stay counted.
+
+.. code-block:: c
+
+   cancelled = base[PST_REG_CANCEL_COUNT / 4];
+   base[PST_REG_CANCEL_COUNT / 4] = 0;
 
 Contexts
 --------
@@ -143,6 +161,31 @@ checker ``pst_apb_sva`` is bound to ``pst_csr`` in every test.
        inputs changed at random
    * - ``csr_all_2c``
      - Both of the above with two cores, two slices and two walkers
+   * - ``csr_cancel_count``, ``csr_cancel_count_2c``
+     - ``pst_csr`` and ``pst_ras`` together, with eight and with two cores,
+       against walker pulses driven at random and in planned cycles
 
-In each test the clear pulses and the APB error event must appear in exactly
-the cycle after the access phase, and nowhere else.
+In each test of ``tb_csr`` the clear pulses and the APB error event must
+appear in exactly the cycle after the access phase, and nowhere else. The
+directed test also reads ``CANCEL_COUNT`` at four driven values, writes it
+with several data values, and writes it with partial strobes and without
+privilege.
+
+The testbench ``dv/unit/csr/tb_cancel_count.sv`` connects ``pst_csr`` to
+``pst_ras`` as the top level does and keeps its own count of the walker
+pulses. Every read of ``CANCEL_COUNT`` must return the pulses from the
+cycle before the last write's access phase up to two cycles before the
+read's access phase, saturated at ``0xFFFFFFFF``. The test covers the cases
+below.
+
+- Counting under random pulses, and a read in the first cycle after reset.
+- One pulse at each offset from four cycles before to four cycles after the
+  access phase of a write. A pulse up to two cycles before the access phase
+  is subtracted with the value, and any later one stays counted.
+- 5,000 random reads and writes under pulses in half of the cycles and in
+  every cycle.
+- Saturation from a counter loaded close to the top through the hierarchy,
+  and writes under pulses after it.
+- A reset in mid-traffic.
+- At the end, with every interrupt enabled, ``IRQ_STATUS``, ``ERRLOG_INFO``
+  and every ``COUNTn`` must read 0, and ``err_irq`` must never have risen.

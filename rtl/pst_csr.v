@@ -22,6 +22,7 @@ module pst_csr (
     csr_irq_clear,
     csr_log_clear,
     csr_count_clear,
+    csr_cancel_clear,
     csr_ras_valid,
     csr_ras_event,
     ras_irq_status,
@@ -31,7 +32,8 @@ module pst_csr (
     ras_log_src,
     ras_log_core,
     ras_log_addr,
-    ras_counts
+    ras_counts,
+    ras_cancel_count
 );
 
   parameter NUM_CORES = 8;
@@ -69,6 +71,7 @@ module pst_csr (
   output [RAS_NUM_CLASSES-1:0] csr_irq_clear;
   output csr_log_clear;
   output [RAS_NUM_CLASSES-1:0] csr_count_clear;
+  output csr_cancel_clear;
   output csr_ras_valid;
   output [RASE_W-1:0] csr_ras_event;
   input [RAS_NUM_CLASSES-1:0] ras_irq_status;
@@ -79,6 +82,7 @@ module pst_csr (
   input [CORE_W-1:0] ras_log_core;
   input [PA_W-1:0] ras_log_addr;
   input [RAS_NUM_CLASSES*RAS_CNT_W-1:0] ras_counts;
+  input [RAS_CNT_W-1:0] ras_cancel_count;
 
   // Global registers
   reg csr_ready_q;
@@ -92,6 +96,7 @@ module pst_csr (
   reg [RAS_NUM_CLASSES-1:0] csr_irq_clear_q;
   reg csr_log_clear_q;
   reg [RAS_NUM_CLASSES-1:0] csr_count_clear_q;
+  reg csr_cancel_clear_q;
   reg csr_ras_valid_q;
   reg [RASE_W-1:0] csr_ras_event_q;
 
@@ -115,6 +120,7 @@ module pst_csr (
   wire csr_hit_log_clear_s0;
   wire csr_hit_count_s0;
   wire [RAS_NUM_CLASSES-1:0] csr_count_sel_s0;
+  wire csr_hit_cancel_s0;
 
   // Per-core decode
   reg [NUM_CORES-1:0] csr_core_sel_s0;
@@ -166,6 +172,7 @@ module pst_csr (
   assign csr_hit_log_hi_s0 = csr_global_s0 && (apb_paddr == REG_ERRLOG_ADDR_HI);
   assign csr_hit_log_clear_s0 = csr_global_s0 && (apb_paddr == REG_ERRLOG_CLEAR);
   assign csr_hit_count_s0 = csr_global_s0 && (apb_paddr[7:5] == REG_COUNT_BASE[7:5]);
+  assign csr_hit_cancel_s0 = csr_global_s0 && (apb_paddr == REG_CANCEL_COUNT);
 
   genvar class_gen;
   generate
@@ -204,9 +211,9 @@ module pst_csr (
   assign csr_mapped_s0 = csr_hit_id_s0 || csr_hit_config_s0 || csr_hit_ctrl_s0 ||
       csr_hit_timeout_s0 || csr_hit_retry_s0 || csr_hit_scrub_s0 || csr_hit_irq_status_s0 ||
       csr_hit_irq_enable_s0 || csr_hit_log_info_s0 || csr_hit_log_lo_s0 || csr_hit_log_hi_s0 ||
-      csr_hit_log_clear_s0 || csr_hit_count_s0 || csr_hit_mode_s0 || csr_hit_vmid_s0 ||
-      csr_hit_pcid_s0 || csr_hit_asid_s0 || csr_hit_root_lo_s0 || csr_hit_root_hi_s0 ||
-      csr_hit_commit_s0;
+      csr_hit_log_clear_s0 || csr_hit_count_s0 || csr_hit_cancel_s0 || csr_hit_mode_s0 ||
+      csr_hit_vmid_s0 || csr_hit_pcid_s0 || csr_hit_asid_s0 || csr_hit_root_lo_s0 ||
+      csr_hit_root_hi_s0 || csr_hit_commit_s0;
 
   assign csr_read_only_s0 = csr_hit_id_s0 || csr_hit_config_s0 || csr_hit_log_info_s0 ||
       csr_hit_log_lo_s0 || csr_hit_log_hi_s0;
@@ -264,6 +271,7 @@ module pst_csr (
     end
     if (csr_hit_log_lo_s0) csr_global_rdata_s0 = ras_log_addr[31:0];
     if (csr_hit_log_hi_s0) csr_global_rdata_s0[PA_W-33:0] = ras_log_addr[PA_W-1:32];
+    if (csr_hit_cancel_s0) csr_global_rdata_s0 = ras_cancel_count[31:0];
     for (class_index = 0; class_index < RAS_NUM_CLASSES; class_index = class_index + 1) begin
       if (csr_count_sel_s0[class_index]) begin
         csr_global_rdata_s0 = ras_counts[class_index*RAS_CNT_W+:32];
@@ -397,16 +405,18 @@ module pst_csr (
   // Pulse clears and report bus errors
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csr_irq_clear_q   <= {RAS_NUM_CLASSES{1'b0}};
-      csr_log_clear_q   <= 1'b0;
+      csr_irq_clear_q <= {RAS_NUM_CLASSES{1'b0}};
+      csr_log_clear_q <= 1'b0;
       csr_count_clear_q <= {RAS_NUM_CLASSES{1'b0}};
-      csr_ras_valid_q   <= 1'b0;
-      csr_ras_event_q   <= {RASE_W{1'b0}};
+      csr_cancel_clear_q <= 1'b0;
+      csr_ras_valid_q <= 1'b0;
+      csr_ras_event_q <= {RASE_W{1'b0}};
     end else begin
       csr_irq_clear_q <= (csr_write_s0 && csr_hit_irq_status_s0) ?
           csr_wdata_s0[RAS_NUM_CLASSES-1:0] : {RAS_NUM_CLASSES{1'b0}};
       csr_log_clear_q <= csr_write_s0 && csr_hit_log_clear_s0 && csr_wdata_s0[0];
       csr_count_clear_q <= csr_write_s0 ? csr_count_sel_s0 : {RAS_NUM_CLASSES{1'b0}};
+      csr_cancel_clear_q <= csr_write_s0 && csr_hit_cancel_s0;
       csr_ras_valid_q <= csr_error_s0;
       if (csr_error_s0) begin
         csr_ras_event_q <= {{(PA_W - 12) {1'b0}}, apb_paddr, {CORE_W{1'b0}}, RAS_APB};
@@ -426,6 +436,7 @@ module pst_csr (
   assign csr_irq_clear = csr_irq_clear_q;
   assign csr_log_clear = csr_log_clear_q;
   assign csr_count_clear = csr_count_clear_q;
+  assign csr_cancel_clear = csr_cancel_clear_q;
   assign csr_ras_valid = csr_ras_valid_q;
   assign csr_ras_event = csr_ras_event_q;
 

@@ -18,10 +18,12 @@ module pst_ras (
     csr_event,
     sdn_valid,
     sdn_event,
+    walk_cancel,
     csr_irq_enable,
     csr_irq_clear,
     csr_log_clear,
     csr_count_clear,
+    csr_cancel_clear,
     irq_status,
     log_valid,
     log_overflow,
@@ -30,6 +32,7 @@ module pst_ras (
     log_core,
     log_addr,
     counts,
+    cancel_count,
     err_irq
 );
 
@@ -61,12 +64,14 @@ module pst_ras (
   input [RASE_W-1:0] csr_event;
   input sdn_valid;
   input [RASE_W-1:0] sdn_event;
+  input walk_cancel;
 
   // Register controls
   input [RAS_NUM_CLASSES-1:0] csr_irq_enable;
   input [RAS_NUM_CLASSES-1:0] csr_irq_clear;
   input csr_log_clear;
   input [RAS_NUM_CLASSES-1:0] csr_count_clear;
+  input csr_cancel_clear;
 
   // Status, log and counters
   output [RAS_NUM_CLASSES-1:0] irq_status;
@@ -77,6 +82,7 @@ module pst_ras (
   output [CORE_W-1:0] log_core;
   output [PA_W-1:0] log_addr;
   output [RAS_NUM_CLASSES*RAS_CNT_W-1:0] counts;
+  output [RAS_CNT_W-1:0] cancel_count;
   output err_irq;
 
   integer count_class;
@@ -207,6 +213,32 @@ module pst_ras (
     end
   end
 
+  // Count cancelled walks
+  // The pulse goes through the same two registers as an error increment, so
+  // CANCEL_COUNT reads and clears with the timing of the COUNTn registers.
+  reg ras_cancel_s1;
+  reg ras_cancel_s2;
+  reg [RAS_CNT_W-1:0] ras_cancel_count;
+  wire ras_cancel_full = &ras_cancel_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ras_cancel_s1 <= 1'b0;
+      ras_cancel_s2 <= 1'b0;
+      ras_cancel_count <= {RAS_CNT_W{1'b0}};
+    end else begin
+      ras_cancel_s1 <= walk_cancel;
+      ras_cancel_s2 <= ras_cancel_s1;
+      if (csr_cancel_clear) begin
+        ras_cancel_count <= {
+          {(RAS_CNT_W - 2) {1'b0}}, ras_cancel_s2 & ras_cancel_s1, ras_cancel_s2 ^ ras_cancel_s1
+        };
+      end else if (ras_cancel_s1 && !ras_cancel_full) begin
+        ras_cancel_count <= ras_cancel_count + 1'b1;
+      end
+    end
+  end
+
   // Update interrupt status and line
   reg [RAS_NUM_CLASSES-1:0] ras_irq_status;
   reg ras_err_irq;
@@ -258,6 +290,7 @@ module pst_ras (
   assign irq_status = ras_irq_status;
   assign err_irq = ras_err_irq;
   assign counts = ras_count;
+  assign cancel_count = ras_cancel_count;
   assign log_valid = ras_log_valid;
   assign log_overflow = ras_log_overflow;
   assign log_class = ras_log_class;

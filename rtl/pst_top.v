@@ -188,6 +188,7 @@ module pst_top (
   wire [RAS_NUM_CLASSES-1:0] csr_irq_clear;
   wire csr_log_clear;
   wire [RAS_NUM_CLASSES-1:0] csr_count_clear;
+  wire csr_cancel_clear;
   wire csr_ras_valid;
   wire [RASE_W-1:0] csr_ras_event;
 
@@ -200,6 +201,7 @@ module pst_top (
   wire [CORE_W-1:0] ras_log_core;
   wire [PA_W-1:0] ras_log_addr;
   wire [RAS_NUM_CLASSES*RAS_CNT_W-1:0] ras_counts;
+  wire [RAS_CNT_W-1:0] ras_cancel_count;
 
   // Shootdown broadcast
   wire sdn_bc_valid;
@@ -220,6 +222,7 @@ module pst_top (
   wire [NUM_TLBS-1:0] l1_ras_valid;
   wire [NUM_TLBS*RASE_W-1:0] l1_ras_event;
   wire [NUM_TLBS*RAS_NUM_W-1:0] l1_ras_count;
+  wire [NUM_TLBS*MQ_ENTRIES-1:0] l1_mq_orphan;
 
   // Crossbar side
   wire [NUM_TLBS-1:0] xbar_mreq_ready;
@@ -249,6 +252,7 @@ module pst_top (
   wire [NUM_SLICES-1:0] slice_ras_valid;
   wire [NUM_SLICES*RASE_W-1:0] slice_ras_event;
   wire [NUM_SLICES*RAS_NUM_W-1:0] slice_ras_count;
+  wire [NUM_SLICES*MSHR_SLOTS-1:0] slice_wcancel;
 
   // Walker side
   wire [NUM_SLICES-1:0] walk_wreq_ready;
@@ -285,6 +289,7 @@ module pst_top (
   wire walk_old_fill;
   wire walk_ras_valid;
   wire [RASE_W-1:0] walk_ras_event;
+  wire walk_cancel_count;
 
   // Walk caches
   wire [S1R_W_TOTAL-1:0] pwc_s1_rsp;
@@ -352,6 +357,7 @@ module pst_top (
       .csr_irq_clear(csr_irq_clear),
       .csr_log_clear(csr_log_clear),
       .csr_count_clear(csr_count_clear),
+      .csr_cancel_clear(csr_cancel_clear),
       .csr_ras_valid(csr_ras_valid),
       .csr_ras_event(csr_ras_event),
       .ras_irq_status(ras_irq_status),
@@ -361,7 +367,8 @@ module pst_top (
       .ras_log_src(ras_log_src),
       .ras_log_core(ras_log_core),
       .ras_log_addr(ras_log_addr),
-      .ras_counts(ras_counts)
+      .ras_counts(ras_counts),
+      .ras_cancel_count(ras_cancel_count)
   );
 
   // Per-core L1 TLBs
@@ -425,7 +432,10 @@ module pst_top (
           .old_fill(l1_old_fill[ITLB]),
           .ras_valid(l1_ras_valid[ITLB]),
           .ras_event(l1_ras_event[ITLB*RASE_W+:RASE_W]),
-          .ras_count(l1_ras_count[ITLB*RAS_NUM_W+:RAS_NUM_W])
+          .ras_count(l1_ras_count[ITLB*RAS_NUM_W+:RAS_NUM_W]),
+          .flush_valid(lk_flush_valid[core]),
+          .flush_ports(lk_flush_ports[FPORT]),
+          .mq_orphan(l1_mq_orphan[ITLB*MQ_ENTRIES+:MQ_ENTRIES])
       );
 
       pst_l1tlb #(
@@ -474,7 +484,10 @@ module pst_top (
           .old_fill(l1_old_fill[DTLB]),
           .ras_valid(l1_ras_valid[DTLB]),
           .ras_event(l1_ras_event[DTLB*RASE_W+:RASE_W]),
-          .ras_count(l1_ras_count[DTLB*RAS_NUM_W+:RAS_NUM_W])
+          .ras_count(l1_ras_count[DTLB*RAS_NUM_W+:RAS_NUM_W]),
+          .flush_valid(lk_flush_valid[core]),
+          .flush_ports(lk_flush_ports[DPORT+:2]),
+          .mq_orphan(l1_mq_orphan[DTLB*MQ_ENTRIES+:MQ_ENTRIES])
       );
     end
   endgenerate
@@ -551,7 +564,9 @@ module pst_top (
           .csr_scrub_interval(csr_scrub_interval),
           .ras_valid(slice_ras_valid[slice]),
           .ras_event(slice_ras_event[slice*RASE_W+:RASE_W]),
-          .ras_count(slice_ras_count[slice*RAS_NUM_W+:RAS_NUM_W])
+          .ras_count(slice_ras_count[slice*RAS_NUM_W+:RAS_NUM_W]),
+          .l1_orphan(l1_mq_orphan),
+          .wcancel(slice_wcancel[slice*MSHR_SLOTS+:MSHR_SLOTS])
       );
     end
   endgenerate
@@ -616,7 +631,9 @@ module pst_top (
       .old_fill(walk_old_fill),
       .csr_walk_timeout(csr_walk_timeout),
       .ras_valid(walk_ras_valid),
-      .ras_event(walk_ras_event)
+      .ras_event(walk_ras_event),
+      .wcancel(slice_wcancel),
+      .cancel_count(walk_cancel_count)
   );
 
   // Walk caches
@@ -815,10 +832,12 @@ module pst_top (
       .csr_event(csr_ras_event),
       .sdn_valid(sdn_ras_valid),
       .sdn_event(sdn_ras_event),
+      .walk_cancel(walk_cancel_count),
       .csr_irq_enable(csr_irq_enable),
       .csr_irq_clear(csr_irq_clear),
       .csr_log_clear(csr_log_clear),
       .csr_count_clear(csr_count_clear),
+      .csr_cancel_clear(csr_cancel_clear),
       .irq_status(ras_irq_status),
       .log_valid(ras_log_valid),
       .log_overflow(ras_log_overflow),
@@ -827,6 +846,7 @@ module pst_top (
       .log_core(ras_log_core),
       .log_addr(ras_log_addr),
       .counts(ras_counts),
+      .cancel_count(ras_cancel_count),
       .err_irq(err_irq)
   );
 

@@ -17,6 +17,7 @@
 #define PST_REG_ERRLOG_ADDR_HI 0x038u
 #define PST_REG_ERRLOG_CLEAR 0x03Cu
 #define PST_REG_COUNT(cls) (0x040u + 4u * (unsigned)(cls))
+#define PST_REG_CANCEL_COUNT 0x060u
 
 /* Per-core context blocks */
 #define PST_CORE_BASE(core) (0x100u + 0x40u * (unsigned)(core))

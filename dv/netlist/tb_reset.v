@@ -125,6 +125,8 @@ module tb_reset;
       .lk_rsp_fault_table(lk_rsp_fault_table),
       .lk_rsp_fault_gva(lk_rsp_fault_gva),
       .lk_rsp_fault_ipa(lk_rsp_fault_ipa),
+      .lk_flush_valid({NUM_CORES{1'b0}}),
+      .lk_flush_ports({NUM_PORTS{1'b0}}),
       .inv_req_valid(inv_req_valid),
       .inv_req_ready(inv_req_ready),
       .inv_req_type(inv_req_type),

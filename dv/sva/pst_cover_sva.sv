@@ -488,3 +488,282 @@ bind pst_top pst_cover_sva #(
     .NUM_CORES (NUM_CORES),
     .NUM_SLICES(NUM_SLICES)
 ) u_pst_cover_sva (.*);
+
+// Flush cover points of an L1 TLB
+module pst_cover_l1_sva #(
+    parameter NUM_PORTS = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_PORTS-1:0] flush_kill,
+    input logic [NUM_PORTS-1:0] s2_valid,
+    input logic [NUM_PORTS-1:0] s2_replay,
+    input logic [NUM_PORTS-1:0] rp_sel
+);
+
+  // Lookups and replays killed by a flush
+  c_flush_kill_s2 :
+  cover property (@(posedge clk) disable iff (!rst_n) |(flush_kill & s2_valid & ~s2_replay));
+  c_flush_replay :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      |(flush_kill & (rp_sel | (s2_valid & s2_replay))));
+
+endmodule
+
+bind pst_l1tlb pst_cover_l1_sva #(
+    .NUM_PORTS(NUM_PORTS)
+) u_pst_cover_sva_l1 (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush_kill(l1_flush_kill),
+    .s2_valid(l1_valid_s2),
+    .s2_replay(l1_replay_s2),
+    .rp_sel(l1_rp_sel)
+);
+
+// Flush cover points of the L1 pending slots
+module pst_cover_slots_sva #(
+    parameter NUM_PORTS = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_PORTS-1:0] flush_kill,
+    input logic [2:0] slot_state[0:NUM_PORTS*8-1]
+);
+
+  localparam SLOTS = 8;
+  localparam [2:0] SLOT_WAIT = 3'd1;
+  localparam [2:0] SLOT_ANSWER = 3'd2;
+  localparam [2:0] SLOT_REPLAY = 3'd3;
+  localparam [2:0] SLOT_FLY = 3'd4;
+  localparam [2:0] SLOT_SENT = 3'd5;
+
+  // Collect the states of the flushed slots
+  logic [7:0] flushed_state;
+
+  always_comb begin
+    flushed_state = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (flush_kill[p]) flushed_state[slot_state[p*SLOTS+s]] = 1'b1;
+      end
+    end
+  end
+
+  c_flush_slot_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) flushed_state[SLOT_WAIT]);
+  c_flush_slot_answer :
+  cover property (@(posedge clk) disable iff (!rst_n) flushed_state[SLOT_ANSWER]);
+  c_flush_slot_replay :
+  cover property (@(posedge clk) disable iff (!rst_n) flushed_state[SLOT_REPLAY]);
+  c_flush_slot_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) flushed_state[SLOT_FLY]);
+  c_flush_slot_sent :
+  cover property (@(posedge clk) disable iff (!rst_n) flushed_state[SLOT_SENT]);
+
+endmodule
+
+bind pst_l1_slots pst_cover_slots_sva #(
+    .NUM_PORTS(NUM_PORTS)
+) u_pst_cover_sva_slots (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush_kill(flush_kill),
+    .slot_state(l1_sl_state_q)
+);
+
+// Cancel cover points of the L2 MSHRs and park queue
+module pst_cover_mshr_sva #(
+    parameter NUM_MSHRS   = 8,
+    parameter NUM_WAITERS = 16,
+    parameter NUM_REPLAYS = 4,
+    parameter NUM_CORES   = 8
+) (
+    clk,
+    rst_n,
+    orphan,
+    wt_valid,
+    wt_dead,
+    wt_mshr,
+    wt_dest,
+    ms_valid,
+    ms_cancel,
+    ms_cancel_now,
+    ms_has_any,
+    ms_has_live,
+    ms_vpn,
+    ms_ctx,
+    s3_take,
+    s3_vpn,
+    s3_ctx,
+    rp_count,
+    rp_req,
+    rsp_take,
+    rsp_mshr,
+    withdraw
+);
+
+  `include "pst_defs.vh"
+
+  localparam MS_W = $clog2(NUM_MSHRS);
+  localparam WT_W = $clog2(NUM_WAITERS);
+  localparam RP_CNT_W = $clog2(NUM_REPLAYS + 1);
+  localparam ORPHAN_W = 2 * NUM_CORES * MQ_ENTRIES;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [ORPHAN_W-1:0] orphan;
+  input logic [NUM_WAITERS-1:0] wt_valid;
+  input logic [NUM_WAITERS-1:0] wt_dead;
+  input logic [MS_W-1:0] wt_mshr[0:NUM_WAITERS-1];
+  input logic [TLB_ID_W-1:0] wt_dest[0:NUM_WAITERS-1];
+  input logic [NUM_MSHRS-1:0] ms_valid;
+  input logic [NUM_MSHRS-1:0] ms_cancel;
+  input logic [NUM_MSHRS-1:0] ms_cancel_now;
+  input logic [NUM_MSHRS-1:0] ms_has_any;
+  input logic [NUM_MSHRS-1:0] ms_has_live;
+  input logic [PN_W-1:0] ms_vpn[0:NUM_MSHRS-1];
+  input logic [CTX_W-1:0] ms_ctx[0:NUM_MSHRS-1];
+  input logic s3_take;
+  input logic [PN_W-1:0] s3_vpn;
+  input logic [CTX_W-1:0] s3_ctx;
+  input logic [RP_CNT_W-1:0] rp_count;
+  input logic [SREQ_W-1:0] rp_req[0:NUM_REPLAYS-1];
+  input logic rsp_take;
+  input logic [MSHR_ID_W-1:0] rsp_mshr;
+  input logic withdraw;
+
+  // Cores with dead and with live waiters on each MSHR
+  logic [NUM_CORES-1:0] dead_cores[NUM_MSHRS];
+  logic [NUM_CORES-1:0] live_cores[NUM_MSHRS];
+  logic merged_mixed;
+
+  always_comb begin
+    logic one_core;
+    merged_mixed = 1'b0;
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      dead_cores[m] = '0;
+      live_cores[m] = '0;
+    end
+    for (int w = 0; w < NUM_WAITERS; w++) begin
+      if (wt_valid[w] && wt_dead[w]) dead_cores[wt_mshr[w]][wt_dest[w]>>1] = 1'b1;
+      if (wt_valid[w] && !wt_dead[w]) live_cores[wt_mshr[w]][wt_dest[w]>>1] = 1'b1;
+    end
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      one_core = (dead_cores[m] == live_cores[m]) && $onehot(dead_cores[m]);
+      if (dead_cores[m] != 0 && live_cores[m] != 0 && !one_core) merged_mixed = 1'b1;
+    end
+  end
+
+  // A live S3 miss of the key of a cancelled or cancelling MSHR
+  logic live_miss_cancelled_key;
+
+  always_comb begin
+    live_miss_cancelled_key = 1'b0;
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      if (s3_take && ms_valid[m] && ms_vpn[m] == s3_vpn && ms_ctx[m] == s3_ctx &&
+          (ms_cancel[m] || (ms_has_any[m] && !ms_has_live[m])))
+        live_miss_cancelled_key = 1'b1;
+    end
+  end
+
+  // A dead request in a full park queue
+  logic park_full_dead;
+
+  always_comb begin
+    int id;
+    park_full_dead = 1'b0;
+    if (rp_count == NUM_REPLAYS[RP_CNT_W-1:0]) begin
+      for (int r = 0; r < NUM_REPLAYS; r++) begin
+        id = int'(rp_req[r][SREQ_SRC_LSB+:TLB_ID_W]) * MQ_ENTRIES +
+            int'(rp_req[r][SREQ_MREQ_LSB+MREQ_MQID_LSB+:MQ_ID_W]);
+        if (id < ORPHAN_W && orphan[id]) park_full_dead = 1'b1;
+      end
+    end
+  end
+
+  c_cancel_merge_cores :
+  cover property (@(posedge clk) disable iff (!rst_n) merged_mixed);
+  c_cancel_park_full :
+  cover property (@(posedge clk) disable iff (!rst_n) park_full_dead);
+  c_cancel_orphan_at_result :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rsp_take && ms_cancel_now[rsp_mshr[MS_W-1:0]]);
+  c_cancel_live_miss_s3 :
+  cover property (@(posedge clk) disable iff (!rst_n) live_miss_cancelled_key);
+  c_cancel_withdraw :
+  cover property (@(posedge clk) disable iff (!rst_n) withdraw);
+
+endmodule
+
+bind pst_l2_mshr pst_cover_mshr_sva #(
+    .NUM_MSHRS  (NUM_MSHRS),
+    .NUM_WAITERS(NUM_WAITERS),
+    .NUM_REPLAYS(NUM_REPLAYS),
+    .NUM_CORES  (NUM_CORES)
+) u_pst_cover_sva_mshr (
+    .clk(clk),
+    .rst_n(rst_n),
+    .orphan(orphan),
+    .wt_valid(wt_valid_q),
+    .wt_dead(wt_dead),
+    .wt_mshr(wt_mshr_q),
+    .wt_dest(wt_dest_q),
+    .ms_valid(ms_valid_q),
+    .ms_cancel(ms_cancel_q),
+    .ms_cancel_now(ms_cancel_now),
+    .ms_has_any(ms_has_any),
+    .ms_has_live(ms_has_live),
+    .ms_vpn(ms_vpn_q),
+    .ms_ctx(ms_ctx_q),
+    .s3_take(s3_take),
+    .s3_vpn(s3_vpn),
+    .s3_ctx(s3_ctx),
+    .rp_count(rp_count_q),
+    .rp_req(rp_req_q),
+    .rsp_take(rsp_take),
+    .rsp_mshr(wrsp_mshr),
+    .withdraw(wq_withdraw)
+);
+
+// Cancel cover points of the walk contexts
+module pst_cover_walk_sva #(
+    parameter NUM_WALKERS = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_WALKERS-1:0] cancel_match,
+    input logic [NUM_WALKERS-1:0] cancelled,
+    input logic [NUM_WALKERS-1:0] idle,
+    input logic [NUM_WALKERS-1:0] update_wait,
+    input logic [NUM_WALKERS-1:0] fill,
+    input logic [NUM_WALKERS-1:0] expired,
+    input logic [NUM_WALKERS-1:0] done_take
+);
+
+  // A cancel that reaches a busy context for the first time
+  logic [NUM_WALKERS-1:0] cancel_new;
+  assign cancel_new = cancel_match & ~cancelled & ~idle;
+
+  c_cancel_walk_update_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) |(cancel_new & update_wait));
+  c_cancel_walk_expired :
+  cover property (@(posedge clk) disable iff (!rst_n) |(cancel_new & expired));
+  c_cancel_walk_result :
+  cover property (@(posedge clk) disable iff (!rst_n) |(cancel_new & (done_take | fill)));
+
+endmodule
+
+bind pst_walk_ctl pst_cover_walk_sva #(
+    .NUM_WALKERS(NUM_WALKERS)
+) u_pst_cover_sva_walk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cancel_match(cancel_match),
+    .cancelled(w_cancel),
+    .idle(ph_idle),
+    .update_wait(ph_adwait),
+    .fill(ph_fill),
+    .expired(w_expired),
+    .done_take(done_take)
+);

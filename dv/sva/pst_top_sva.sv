@@ -12,6 +12,9 @@ module pst_top_sva #(
     input logic [   3*NUM_CORES-1:0] lk_req_write,
     input logic [   3*NUM_CORES-1:0] lk_req_user,
     input logic [   3*NUM_CORES-1:0] lk_rsp_valid,
+    input logic [ 3*NUM_CORES*4-1:0] lk_rsp_id,
+    input logic [     NUM_CORES-1:0] lk_flush_valid,
+    input logic [   3*NUM_CORES-1:0] lk_flush_ports,
     input logic [     NUM_CORES-1:0] inv_req_valid,
     input logic [     NUM_CORES-1:0] inv_req_ready,
     input logic [   NUM_CORES*4-1:0] inv_req_type,
@@ -87,6 +90,31 @@ module pst_top_sva #(
           lk_req_user[p]
       ));
     end
+
+    // Answer only open IDs
+    // An ID is open from its acceptance to its response or to a flush of its
+    // port, and a lookup accepted in the flush cycle stays open. A response
+    // in the flush cycle still answers the lookup it names.
+    for (p = 0; p < NUM_PORTS; p++) begin : g_open
+      logic [15:0] id_open;
+      wire port_flush = lk_flush_valid[p/3] && lk_flush_ports[p];
+      wire [3:0] req_id = lk_req_id[p*4+:4];
+      wire [3:0] rsp_id = lk_rsp_id[p*4+:4];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          id_open <= '0;
+        end else begin
+          if (port_flush) id_open <= '0;
+          else if (lk_rsp_valid[p]) id_open[rsp_id] <= 1'b0;
+          if (lk_req_valid[p] && lk_req_ready[p]) id_open[req_id] <= 1'b1;
+        end
+      end
+
+      a_rsp_open_id :
+      assert property (@(posedge clk) disable iff (!rst_n) lk_rsp_valid[p] |-> id_open[rsp_id]);
+    end
+
     for (c = 0; c < NUM_CORES; c++) begin : g_core
       logic inv_open;
       always @(posedge clk or negedge rst_n)
@@ -182,6 +210,9 @@ bind pst_top pst_top_sva #(
     .lk_req_write(lk_req_write),
     .lk_req_user(lk_req_user),
     .lk_rsp_valid(lk_rsp_valid),
+    .lk_rsp_id(lk_rsp_id),
+    .lk_flush_valid(lk_flush_valid),
+    .lk_flush_ports(lk_flush_ports),
     .inv_req_valid(inv_req_valid),
     .inv_req_ready(inv_req_ready),
     .inv_req_type(inv_req_type),

@@ -34,6 +34,7 @@ module tb_csr;
   wire [7:0] irq_clear;
   wire log_clear;
   wire [7:0] count_clear;
+  wire cancel_clear;
   wire ras_valid;
   wire [RASE_W-1:0] ras_event;
 
@@ -45,6 +46,7 @@ module tb_csr;
   reg [2:0] ras_log_core;
   reg [47:0] ras_log_addr;
   reg [8*32-1:0] ras_counts;
+  reg [31:0] ras_cancel_count;
 
   pst_csr #(
       .NUM_CORES  (NUM_CORES),
@@ -72,6 +74,7 @@ module tb_csr;
       .csr_irq_clear(irq_clear),
       .csr_log_clear(log_clear),
       .csr_count_clear(count_clear),
+      .csr_cancel_clear(cancel_clear),
       .csr_ras_valid(ras_valid),
       .csr_ras_event(ras_event),
       .ras_irq_status(ras_irq_status),
@@ -81,7 +84,8 @@ module tb_csr;
       .ras_log_src(ras_log_src),
       .ras_log_core(ras_log_core),
       .ras_log_addr(ras_log_addr),
-      .ras_counts(ras_counts)
+      .ras_counts(ras_counts),
+      .ras_cancel_count(ras_cancel_count)
   );
 
   bind pst_csr pst_apb_sva u_apb_sva (
@@ -125,6 +129,7 @@ module tb_csr;
   reg [7:0] exp_irq_clear;
   reg exp_log_clear;
   reg [7:0] exp_count_clear;
+  reg exp_cancel_clear;
   reg exp_ras_valid;
   reg [11:0] exp_ras_addr;
   integer exp_pulse_index;
@@ -161,6 +166,7 @@ module tb_csr;
                           12'h030, 12'h034, 12'h038, 12'h03C})
       model_mapped = 1'b1;
     else if (addr >= 12'h040 && addr <= 12'h05C) model_mapped = 1'b1;
+    else if (addr == 12'h060) model_mapped = 1'b1;
     else if (core_block(addr, core, offset)) model_mapped = (offset <= 6'h28);
   endfunction
 
@@ -223,6 +229,7 @@ module tb_csr;
       end
       12'h034: model_read = ras_log_addr[31:0];
       12'h038: model_read = {16'd0, ras_log_addr[47:32]};
+      12'h060: model_read = ras_cancel_count;
       default: begin
         if (addr >= 12'h040 && addr <= 12'h05C) model_read = ras_counts[(addr-12'h040)/4*32+:32];
         else if (core_block(addr, core, offset)) begin
@@ -255,6 +262,7 @@ module tb_csr;
       12'h020: exp_irq_clear = data[7:0];
       12'h024: model_irq_enable = data[7:0];
       12'h03C: exp_log_clear = data[0];
+      12'h060: exp_cancel_clear = 1'b1;
       default: begin
         if (addr >= 12'h040 && addr <= 12'h05C) exp_count_clear[(addr-12'h040)/4] = 1'b1;
         else if (core_block(addr, core, offset)) begin
@@ -341,15 +349,18 @@ module tb_csr;
         fail("configuration outputs differ from the model");
       end
       if (neg_count == exp_pulse_index) begin
-        if (irq_clear !== exp_irq_clear || log_clear !== exp_log_clear || count_clear !== exp_count_clear) begin
+        if (irq_clear !== exp_irq_clear || log_clear !== exp_log_clear || count_clear !== exp_count_clear ||
+            cancel_clear !== exp_cancel_clear) begin
           fail($sformatf(
-               "clear pulses %h %b %h, expected %h %b %h",
+               "clear pulses %h %b %h %b, expected %h %b %h %b",
                irq_clear,
                log_clear,
                count_clear,
+               cancel_clear,
                exp_irq_clear,
                exp_log_clear,
-               exp_count_clear
+               exp_count_clear,
+               exp_cancel_clear
                ));
         end
         if (ras_valid !== exp_ras_valid) fail("error event pulse missing or unexpected");
@@ -357,7 +368,8 @@ module tb_csr;
                           ras_event[53:6] != {36'd0, exp_ras_addr})) begin
           fail($sformatf("error event %h for address %h", ras_event, exp_ras_addr));
         end
-      end else if (irq_clear !== 0 || log_clear !== 0 || count_clear !== 0 || ras_valid !== 0) begin
+      end else if (irq_clear !== 0 || log_clear !== 0 || count_clear !== 0 || cancel_clear !== 0 ||
+                   ras_valid !== 0) begin
         fail("pulse outside the cycle after a transfer");
       end
     end
@@ -407,6 +419,7 @@ module tb_csr;
     exp_irq_clear = 0;
     exp_log_clear = 0;
     exp_count_clear = 0;
+    exp_cancel_clear = 0;
     exp_ras_valid = exp_error;
     exp_ras_addr = addr;
     if (write && !exp_error) model_write(addr, data);
@@ -449,6 +462,7 @@ module tb_csr;
     ras_log_core = 3'($urandom);
     ras_log_addr = {$urandom, $urandom};
     for (index = 0; index < 8; index++) ras_counts[index*32+:32] = $urandom;
+    ras_cancel_count = $urandom;
   endtask
 
   function automatic [31:0] random_value(input [11:0] addr);
@@ -574,6 +588,31 @@ module tb_csr;
     read_all();
   endtask
 
+  // CANCEL_COUNT reads the count and any full write pulses its clear
+  task automatic test_cancel_count();
+    reg [31:0] rdata;
+    bit error;
+    reg [31:0] values[4] = '{32'h0000_0000, 32'hFFFF_FFFF, 32'h8000_0001, 32'h0000_002A};
+    $display("CANCEL_COUNT");
+    foreach (values[index]) begin
+      @(negedge clk);
+      ras_cancel_count = values[index];
+      apb_read(12'h060, rdata);
+      if (rdata !== values[index]) fail($sformatf("CANCEL_COUNT read %h", rdata));
+      apb_write(12'h060, values[index]);
+    end
+    apb_write(12'h060, $urandom);
+    apb_write(12'h060, 32'h0);
+    apb_transfer(1'b1, 12'h060, 32'h1, 4'h7, 3'b001, rdata, error);
+    if (!error) fail("partial CANCEL_COUNT write accepted");
+    apb_transfer(1'b1, 12'h060, 32'h1, 4'hF, 3'b000, rdata, error);
+    if (!error) fail("unprivileged CANCEL_COUNT write accepted");
+    apb_write(12'h05C, 32'h0);
+    apb_write(12'h060, 32'h0);
+    apb_write(12'h064, 32'h0);
+    apb_read(12'h064, rdata);
+  endtask
+
   // Random legal and illegal traffic
   task automatic test_random(input integer count);
     integer step;
@@ -587,7 +626,7 @@ module tb_csr;
           9
       ))
         0: addr = 12'($urandom_range(4095));
-        1, 2, 3: addr = 12'($urandom_range(23) * 4);
+        1, 2, 3: addr = 12'($urandom_range(24) * 4);
         default: addr = 12'(12'h100 + $urandom_range(NUM_CORES * 16 - 1) * 4);
       endcase
       if ($urandom_range(1) != 0) begin
@@ -655,6 +694,7 @@ module tb_csr;
     exp_irq_clear = 0;
     exp_log_clear = 0;
     exp_count_clear = 0;
+    exp_cancel_clear = 0;
     exp_ras_valid = 0;
     exp_ras_addr = 0;
     ras_irq_status = 8'h5A;
@@ -665,6 +705,7 @@ module tb_csr;
     ras_log_core = 3'd2;
     ras_log_addr = 48'hABCD_1234_5678;
     ras_counts = {8{32'hFFFF_FFFF}};
+    ras_cancel_count = 32'hFFFF_FFFF;
     model_reset();
 
     // Assert reset with an edge so the asynchronous reset acts at once
@@ -681,6 +722,7 @@ module tb_csr;
       test_reset_values();
       test_errors();
       test_commit();
+      test_cancel_count();
       test_mid_reset();
     end
     if (test_name == "all" || test_name == "random") begin

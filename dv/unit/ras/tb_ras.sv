@@ -28,6 +28,8 @@ module tb_ras;
   logic [NC-1:0] irq_clear;
   logic log_clear;
   logic [NC-1:0] count_clear;
+  logic walk_cancel;
+  logic cancel_clear;
 
   // Outputs
   logic [NC-1:0] irq_status;
@@ -38,6 +40,7 @@ module tb_ras;
   logic [CORE_W-1:0] log_core;
   logic [PA_W-1:0] log_addr;
   logic [NC*RAS_CNT_W-1:0] counts;
+  logic [RAS_CNT_W-1:0] cancel_count;
   logic err_irq;
 
   always_comb begin
@@ -68,10 +71,12 @@ module tb_ras;
       .csr_event(ev_data[NUM_TLBS+NUM_SLICES+2]),
       .sdn_valid(ev_valid[NUM_TLBS+NUM_SLICES+3]),
       .sdn_event(ev_data[NUM_TLBS+NUM_SLICES+3]),
+      .walk_cancel(walk_cancel),
       .csr_irq_enable(irq_enable),
       .csr_irq_clear(irq_clear),
       .csr_log_clear(log_clear),
       .csr_count_clear(count_clear),
+      .csr_cancel_clear(cancel_clear),
       .irq_status(irq_status),
       .log_valid(log_valid),
       .log_overflow(log_overflow),
@@ -80,6 +85,7 @@ module tb_ras;
       .log_core(log_core),
       .log_addr(log_addr),
       .counts(counts),
+      .cancel_count(cancel_count),
       .err_irq(err_irq)
   );
 
@@ -109,6 +115,9 @@ module tb_ras;
   longint m_count[NC];
   int m_inc_pipe[NC];
   int m_inc_pipe2[NC];
+  longint m_cancel;
+  bit m_cancel_pipe;
+  bit m_cancel_pipe2;
   bit directed;
   logic [NC-1:0] m_status;
   bit m_irq;
@@ -121,6 +130,7 @@ module tb_ras;
   logic [RAS_SRC_W-1:0] m_log_src;
 
   int unsigned n_events, n_saturated, n_overflow, n_logs, n_irq;
+  int unsigned n_cancels, n_cancel_clears, n_cancel_saturated;
 
   task automatic reset_models();
     for (int k = 0; k < NC; k++) begin
@@ -128,6 +138,9 @@ module tb_ras;
       m_inc_pipe[k] = 0;
       m_inc_pipe2[k] = 0;
     end
+    m_cancel = 0;
+    m_cancel_pipe = 0;
+    m_cancel_pipe2 = 0;
     m_status = '0;
     m_irq = 0;
     m_log_valid = 0;
@@ -137,7 +150,7 @@ module tb_ras;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (err_irq || log_valid || irq_status != 0 || counts != 0)
+      if (err_irq || log_valid || irq_status != 0 || counts != 0 || cancel_count != 0)
         fail("outputs not cleared in reset");
       reset_models();
       ev_valid <= '0;
@@ -145,6 +158,8 @@ module tb_ras;
       irq_clear <= '0;
       log_clear <= 0;
       count_clear <= '0;
+      walk_cancel <= 1'b0;
+      cancel_clear <= 1'b0;
     end else begin
       int inc_now[NC];
       int n_now;
@@ -156,6 +171,8 @@ module tb_ras;
           fail($sformatf(
                "class %0d count %0d, expected %0d", k, counts[k*RAS_CNT_W+:RAS_CNT_W], m_count[k]));
       end
+      if (cancel_count != m_cancel[31:0])
+        fail($sformatf("cancel count %0d, expected %0d", cancel_count, m_cancel));
       if (irq_status != m_status)
         fail($sformatf("irq status %h, expected %h", irq_status, m_status));
       if (err_irq != m_irq) fail("interrupt line");
@@ -210,6 +227,18 @@ module tb_ras;
         m_inc_pipe2[k] = m_inc_pipe[k];
         m_inc_pipe[k]  = inc_now[k];
       end
+      if (cancel_clear) begin
+        m_cancel = m_cancel_pipe2;
+        n_cancel_clears++;
+      end
+      m_cancel += m_cancel_pipe;
+      if (m_cancel > CNT_MAX) begin
+        m_cancel = CNT_MAX;
+        n_cancel_saturated++;
+      end
+      m_cancel_pipe2 = m_cancel_pipe;
+      m_cancel_pipe  = walk_cancel;
+      n_cancels += walk_cancel;
       if (n_now > 0 && (!m_log_valid || log_clear)) begin
         m_log_valid = 1;
         m_log_overflow = (n_now > 1);
@@ -245,6 +274,8 @@ module tb_ras;
         irq_clear   <= ($urandom_range(99) < 10) ? NC'($urandom()) : '0;
         log_clear   <= ($urandom_range(99) < 3);
         count_clear <= ($urandom_range(99) < 2) ? NC'(1 << $urandom_range(NC - 1)) : '0;
+        walk_cancel <= ($urandom_range(999) < 3 * density);
+        cancel_clear <= ($urandom_range(99) < 2);
         if ($urandom_range(99) < 2) irq_enable <= NC'($urandom());
       end
     end
@@ -283,6 +314,8 @@ module tb_ras;
     irq_clear = '0;
     log_clear = 1'b0;
     count_clear = clear ? NC'(1 << RAS_L1_PARITY) : '0;
+    walk_cancel = 1'b0;
+    cancel_clear = 1'b0;
   endtask
 
   // Compare one counter with a value worked out by hand
@@ -299,6 +332,8 @@ module tb_ras;
     directed = 1;
     @(negedge clk);
     ev_valid = '0;
+    walk_cancel = 1'b0;
+    cancel_clear = 1'b0;
     count_clear = {NC{1'b1}};
     @(negedge clk);
     count_clear = '0;
@@ -339,6 +374,113 @@ module tb_ras;
     directed = 0;
   endtask
 
+  // Drive one cycle of cancel pulses with no error event
+  task automatic cancel_cycle(input bit pulse, input bit clear);
+    @(negedge clk);
+    ev_valid = '0;
+    irq_clear = '0;
+    log_clear = 1'b0;
+    count_clear = '0;
+    walk_cancel = pulse;
+    cancel_clear = clear;
+  endtask
+
+  task automatic expect_cancel(input longint value, input string what);
+    repeat (3) @(posedge clk);
+    if (cancel_count != value[31:0])
+      fail($sformatf("%s: cancel count %0d, expected %0d", what, cancel_count, value));
+    $display("tb_ras: %s, cancel count %0d as expected", what, value);
+  endtask
+
+  // Cancel counts worked out by hand. A clear pulse subtracts the value that
+  // the counter showed in the cycle before it, which holds the pulses of three
+  // and more cycles before the clear.
+  task automatic directed_cancels();
+    directed = 1;
+    @(negedge clk);
+    ev_valid = '0;
+    irq_enable = {NC{1'b1}};
+    irq_clear = {NC{1'b1}};
+    log_clear = 1'b1;
+    count_clear = {NC{1'b1}};
+    walk_cancel = 1'b0;
+    cancel_clear = 1'b1;
+    @(negedge clk);
+    irq_clear = '0;
+    log_clear = 1'b0;
+    count_clear = '0;
+    cancel_clear = 1'b0;
+    expect_cancel(0, "cleared before the cancels");
+
+    // Six pulses in nine cycles
+    cancel_cycle(1, 0);
+    cancel_cycle(0, 0);
+    cancel_cycle(1, 0);
+    cancel_cycle(1, 0);
+    cancel_cycle(0, 0);
+    cancel_cycle(1, 0);
+    cancel_cycle(1, 0);
+    cancel_cycle(0, 0);
+    cancel_cycle(1, 0);
+    cancel_cycle(0, 0);
+    expect_cancel(6, "six pulses");
+
+    // A cancellation is no error
+    repeat (40) cancel_cycle(1, 0);
+    cancel_cycle(0, 0);
+    repeat (3) @(posedge clk);
+    if (irq_status != 0 || err_irq || log_valid || log_overflow || counts != 0)
+      fail("a cancel pulse set an interrupt, log or error count");
+    expect_cancel(46, "forty more pulses, no interrupt or log");
+
+    // Clear in the fourth cycle of seven pulses, which removes the 46 and the first pulse
+    cancel_cycle(1, 0);
+    cancel_cycle(1, 0);
+    cancel_cycle(1, 0);
+    cancel_cycle(1, 1);
+    cancel_cycle(1, 0);
+    cancel_cycle(1, 0);
+    cancel_cycle(1, 0);
+    cancel_cycle(0, 0);
+    expect_cancel(6, "clear in mid-burst");
+
+    // Pulses in the two cycles before the clear and in its own cycle all stay
+    cancel_cycle(1, 0);
+    cancel_cycle(1, 0);
+    cancel_cycle(1, 1);
+    cancel_cycle(0, 0);
+    expect_cancel(3, "clear against pulses in the same and previous cycles");
+
+    // Pulse in the cycle after the clear
+    cancel_cycle(0, 1);
+    cancel_cycle(1, 0);
+    cancel_cycle(0, 0);
+    expect_cancel(1, "clear before a pulse");
+
+    // Saturate from three below the top
+    @(negedge clk);
+    u_dut.ras_cancel_count = 32'hFFFF_FFFC;
+    m_cancel = 64'hFFFF_FFFC;
+    repeat (6) cancel_cycle(1, 0);
+    cancel_cycle(0, 0);
+    expect_cancel(CNT_MAX, "saturated");
+    cancel_cycle(1, 0);
+    cancel_cycle(0, 0);
+    expect_cancel(CNT_MAX, "held at the top");
+
+    // A clear of the saturated count keeps the pulses not yet shown
+    cancel_cycle(1, 0);
+    cancel_cycle(1, 1);
+    cancel_cycle(0, 0);
+    expect_cancel(2, "clear of a saturated count");
+    if (irq_status != 0 || err_irq || log_valid || counts != 0)
+      fail("a cancel pulse set an interrupt, log or error count");
+    @(negedge clk);
+    irq_enable = '0;
+    walk_cancel = 1'b0;
+    directed = 0;
+  endtask
+
   // Sequence
   initial begin
     void'($value$plusargs("seed=%d", seed));
@@ -348,6 +490,8 @@ module tb_ras;
     ev_valid   = '0;
     irq_enable = '0;
     directed   = 0;
+    walk_cancel = 1'b0;
+    cancel_clear = 1'b0;
     for (int s = 0; s < NUM_SRC; s++) ev_count[s] = 8'd1;
     @(posedge clk);
     @(negedge clk);
@@ -356,6 +500,8 @@ module tb_ras;
     // Bursts with counts worked out by hand
     $display("tb_ras: directed bursts");
     directed_bursts();
+    $display("tb_ras: directed cancels");
+    directed_cancels();
 
     // Sparse events
     $display("tb_ras: sparse events");
@@ -374,6 +520,8 @@ module tb_ras;
       u_dut.ras_count[k*RAS_CNT_W+:RAS_CNT_W] = 32'hFFFF_FF00;
       m_count[k] = 64'hFFFF_FF00;
     end
+    u_dut.ras_cancel_count = 32'hFFFF_FFF8;
+    m_cancel = 64'hFFFF_FFF8;
     while (cycle < 3 * run_cycles / 4) @(posedge clk);
 
     // Reset in mid-traffic
@@ -388,8 +536,12 @@ module tb_ras;
 
     $display("tb_ras: events %0d, logs %0d, overflows %0d, saturated %0d, irq cycles %0d",
              n_events, n_logs, n_overflow, n_saturated, n_irq);
+    $display("tb_ras: cancels %0d, cancel clears %0d, cancel saturated %0d", n_cancels,
+             n_cancel_clears, n_cancel_saturated);
     if (n_saturated == 0 || n_overflow == 0 || n_logs < 10 || n_irq == 0)
       fail("scenarios not all exercised");
+    if (n_cancel_saturated == 0 || n_cancel_clears < 10 || n_cancels < 100)
+      fail("cancel scenarios not all exercised");
     $display("TEST PASSED");
     $finish;
   end
