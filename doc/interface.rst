@@ -776,10 +776,10 @@ at the walker counts once in ``CANCEL_COUNT`` (see `RAS`_). A walk request
 that is withdrawn before a walker context takes it is not counted. Which of
 the two happens depends on timing inside the block, so a flush raises
 ``CANCEL_COUNT`` by at most the number of walks that serve only the lookups
-it cancels. A walk whose result has already left its walk context when the
-cancel reaches it is not cancelled. It counts as a finished walk and fills
-the walk caches as usual, but its translation is written into no L1 or L2
-entry when every lookup that waits for it is cancelled.
+it cancels. A walk whose result has already left its walk context when the cancel
+reaches it is not cancelled. It counts as a finished walk, fills the walk
+caches as usual, and its translation may still be written into the L2 and
+the L1 although every lookup that waited for it is cancelled.
 
 Translation formats
 -------------------

@@ -141,8 +141,9 @@ context's outstanding read, including a read taken in the cycle of the
 cancel, and the update engine abandons that context's pair without a
 response. A read or update of the cancelled context that is held on
 ``rd_valid`` or ``ad_valid`` and not taken in that cycle is withdrawn, so the
-valid falls in the next cycle. This is the only case in which the walker
-lowers a valid before its ready.
+valid falls in the next cycle. A context cancelled by its slice withdraws
+a held read or update the same way, without ``cancel_valid``. These are the
+only cases in which the walker lowers a valid before its ready.
 
 Walker to update engine
 -----------------------
@@ -367,9 +368,10 @@ Walker
 A busy walk context whose slice and MSHR have their ``wcancel`` bit high is
 cancelled from that cycle on, and the flag holds until its result leaves.
 A cancelled context is offered to no read or update arbiter. A read or
-update held in the walker's request register, or taken by ``pst_axi`` or
-``pst_adupd``, is dropped with ``cancel_valid`` exactly as at a walk
-timeout, so the orphaned-ID rule applies and ``pst_adupd`` abandons a pair
+update held in the walker's request register and not taken in the cancel
+cycle is withdrawn without ``cancel_valid``, because neither port has seen
+it. One already taken by ``pst_axi`` or ``pst_adupd`` is dropped with
+``cancel_valid`` exactly as at a walk timeout, so the orphaned-ID rule applies and ``pst_adupd`` abandons a pair
 whose exclusive write it has not queued. The context sends no walk-cache
 fill and returns exactly one result, ``STATUS_CANCELLED``, through the result
 port, where cancelled results go ahead of the others. It then takes new

@@ -24,7 +24,7 @@ apart from their data:
    * - ``rtl/pst_walk_ctl.v``
      - Phase of every context, the arbiters of the contended resources, the
        valid registers of lookups, reads and updates, update and fill flags,
-       stale marking and timeout
+       stale marking, cancel flags and timeout
    * - ``rtl/pst_walk_out.v``
      - Result, fill and error-event registers, epoch, ``inv_ack`` and
        ``old_fill``
@@ -52,6 +52,10 @@ each interface is given in Unit interfaces.
      - ``wreq_valid``, ``wreq_ready``, ``wreq``, ``wrsp_valid``,
        ``wrsp_mshr``, ``wrsp_rec``
      - ``pst_l2slice``
+   * - Walk cancellation
+     - ``wcancel`` (``NUM_SLICES * MSHR_SLOTS`` bits, MSHR ``m`` of slice
+       ``s`` at bit ``s * MSHR_SLOTS + m``), ``cancel_count``
+     - ``pst_l2slice``, ``pst_ras``
    * - Walk-cache lookups
      - ``s1_lk_valid``, ``s1_lk_key``, ``s1_rsp``, ``s2_lk_valid``,
        ``s2_lk_vmid``, ``s2_lk_ipa``, ``s2_rsp``
@@ -91,6 +95,10 @@ about the environment:
   before ``inv_ack`` and while ``old_fill`` is high.
 - ``s1_rsp`` and ``s2_rsp`` belong to the lookup issued ``PWC_LAT`` cycles
   earlier. The walker tracks the owner itself, so their content is free.
+- A ``wcancel`` bit rises only while its request waits for its result or in
+  the cycle after the result, stays high until the result, and falls within
+  two cycles of the result. No request of that slice and MSHR is taken while
+  the bit is high.
 
 ``rd_ready``, ``ad_ready`` and the response data are free, and a wrapper may
 hold either ready low forever.
@@ -238,6 +246,68 @@ the walk, so that attempt restarts. The lookups are still issued, so a
 marked walk finds and reports parity errors as any other walk does and
 takes as long as a cold walk.
 
+Cancellation
+------------
+
+A slice cancels the walk of an MSHR whose lookups have all been flushed by
+raising that MSHR's bit of ``wcancel`` (Unit interfaces, section
+Cancellation). The walker matches every busy context with the bit of its own
+slice and MSHR ID. The match is a mux of the registered input selected by
+the context's request registers, and it is used only as a select of the
+phase, the valid registers and the ``w_cancel`` flag, never as an arbiter
+request.
+
+A busy context that sees its bit (``cancel_now``) is cancelled from that
+cycle, and ``w_cancel`` holds the fact until its result leaves. A context in
+``DONE`` whose result is granted in that cycle, or one in the fill phase, is
+not cancelled, because its result has already left. The phases react as
+follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Phase at the cancel
+     - Action
+   * - ``S1LK``, ``S2LK``, ``RDREQ``, ``ADREQ``, ``STEP``, ``STEPPING``
+     - Goes to ``DONE`` at once. A lookup, read or update granted in the
+       cancel cycle is not loaded into its valid register, and the step
+       engine's write-back is dropped.
+   * - ``S1WAIT``, ``S2WAIT``
+     - Waits for its own answer, at most ``PWC_LAT + 1`` cycles, and goes to
+       ``DONE`` without using it, so no later walk of the context can take an
+       answer that belongs to this one.
+   * - ``RDWAIT``, ``ADWAIT``, request held in the walker
+     - If the port takes it in the cancel cycle, it counts as outstanding.
+       Otherwise it is withdrawn and the context goes to ``DONE``. Neither
+       port has seen it, so no ``cancel_valid`` is sent.
+   * - ``RDWAIT``, ``ADWAIT``, request outstanding
+     - Asks for the cancel port, which it shares with the expiries and where
+       cancelled contexts go first. ``cancel_valid`` then drops the access as
+       at a walk timeout, and the context goes to ``DONE``. A response that
+       arrives first ends the wait instead.
+   * - ``DONE``
+     - Waits for the result port. A pending stale restart is not made.
+
+A cancelled context is offered to no lookup, read, update or step arbiter.
+Its result is ``STATUS_CANCELLED`` with every other field zero but the epoch,
+and it raises no error event, also when the context had expired or had an
+error record. The result port serves cancelled contexts first, and no
+descriptor holds them back. After a cancelled result the other finished
+walks go first for one cycle, so a stream of cancels cannot starve them. A
+cancelled context goes to ``IDLE`` and sends no walk-cache fill.
+``cancel_count`` pulses with every cancelled result that leaves, in the
+cycle of its ``wrsp_valid``.
+
+With every context cancelled in one cycle the last cancelled result leaves
+within ``NUM_WALKERS + 2`` cycles of the rise of ``wcancel``. Each context
+that has an access outstanding needs one cycle on the cancel port, which is
+the longest chain, and its result leaves two cycles after its grant. A
+context that waits for a walk-cache answer needs at most ``PWC_LAT + 3``
+cycles. For eight contexts this is 10 cycles, inside the 13 cycles that the
+walker is given. No read or update of a cancelled context is handed over
+after its cancel cycle, except one taken in that cycle.
+
 Errors and timeout
 ------------------
 
@@ -292,7 +362,10 @@ for memory:
 A context does not expire in a cycle in which its own response arrives,
 because that response is already being taken. Expiries are granted
 round-robin, one per cycle, and the expired walk then waits for the result
-port like any other. An expired context that is between two accesses first
+port like any other. Cancelled contexts go ahead of expiries on the cancel
+port and ahead of other results on the result port, so cancels can delay a
+timeout result. The bound below was derived without cancels. With cancels
+it has been proved only with two contexts (section Exactly-once proof). An expired context that is between two accesses first
 finishes its step in progress and at most three walk-cache lookups, each
 taking at most ``2 * NUM_WALKERS + PWC_LAT + 2`` cycles with its step. Its
 result therefore leaves within ``9 * NUM_WALKERS + 3 * PWC_LAT + 8`` cycles
@@ -333,6 +406,36 @@ context from the ports and checks the answer-only rules:
    * - ``a_walk_marked_nocache``
      - A walk-cache hit that the step engine uses for a context that was
        marked before it captured the answer
+
+The checkers also follow the cancel of every context from ``wcancel``, the
+requests and the result grant:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Fails on
+   * - ``a_once_cancel_owned``
+     - A ``STATUS_CANCELLED`` result for a request whose ``wcancel`` bit was
+       never high while it waited
+   * - ``a_once_cancel_bound``
+     - A request whose ``wcancel`` bit rose while it waited and that has no
+       result 13 cycles after the rise
+   * - ``a_walk_cancel_answer``
+     - A cancelled context answered with anything but ``STATUS_CANCELLED``,
+       or ``STATUS_CANCELLED`` from a context that is not cancelled
+   * - ``a_walk_cancel_record``
+     - A cancelled result with a field set other than status and epoch
+   * - ``a_walk_cancel_no_read_valid``, ``a_walk_cancel_no_update_valid``,
+       ``a_walk_cancel_no_read``, ``a_walk_cancel_no_update``
+     - A read or update of a cancelled context presented or handed over
+       after its cancel cycle
+   * - ``a_walk_cancel_no_fill``
+     - An S1WC, S2WC or NTLB fill from a cancelled context
+   * - ``a_walk_cancel_no_ras``, ``a_walk_cancel_count``
+     - An error event with a cancelled result, and a ``cancel_count`` that
+       differs from the cancelled results
 
 .. list-table::
    :header-rows: 1
@@ -429,6 +532,36 @@ context from the ports and checks the answer-only rules:
    * - ``walk_table_attrs``
      - U clear and NX set in every guest table descriptor, and guest table
        pages inside one 2 MiB or 1 GiB stage-2 block
+   * - ``walk_cancel_phases``
+     - A cancel in each phase of a walk: stage-1 and stage-2 walk-cache
+       wait, read granted in the cancel cycle, read held on ``rd_valid``,
+       read outstanding, step wait, step, update held on ``ad_valid``,
+       exclusive pair with its write not queued and queued, and a result
+       waiting behind a stale restart. Each walk must return
+       ``STATUS_CANCELLED`` with no fill, no error event and the expected
+       number of ``cancel_valid`` pulses. The late read beat is dropped, a
+       pair whose write was not queued sets no A bit, a queued write sets it,
+       and later walks are correct
+   * - ``walk_cancel_cross``
+     - A cancel that rises in the cycle the result is granted, in the result
+       cycle, in the cycle after it and in the fill phase, for nested and
+       host walks: each returns its translation and fills the walk caches
+   * - ``walk_cancel_timeout``
+     - A cancel in the cycle in which a walk waiting on a read expires, and
+       one after an expiry between two accesses: ``STATUS_CANCELLED`` and no
+       timeout event
+   * - ``walk_cancel_all``
+     - Every context cancelled in the same cycle, 40 times at different
+       points of cold nested and host walks, once with ``ARREADY`` held
+       low. Prints the longest time from the rise of ``wcancel`` to a
+       cancelled result and the hand-overs after a cancel
+   * - ``walk_cancel_orphan``
+     - A read held with ``rd_ready`` low and cancelled, then a read taken by
+       ``pst_axi`` while ``ARREADY`` is low and cancelled: its ID stays
+       reserved, its late beat is dropped, and the next walk of the same
+       context translates correctly
+   * - ``walk2_cancel_phases``, ``walk2_cancel_all``
+     - The tests of the same names with two contexts
    * - ``walk2_modes``, ``walk2_updates``, ``walk2_timeout``,
        ``walk2_port_timeout``, ``walk2_stale_global``, ``walk2_random``,
        ``walk2_reset``, ``walk2_update_stall``, ``walk2_abort``,
@@ -436,8 +569,13 @@ context from the ports and checks the answer-only rules:
      - The tests of the same names above, on a second build of the
        testbench with ``NUM_WALKERS=2``, as in the reduced layout build
 
-Every test also checks that no result other than an error leaves the
-walker in the cycle after a descriptor that stales its walk. The testbench
+Every test also checks that no result other than an error or a cancelled
+result leaves the walker in the cycle after a descriptor that stales its
+walk. The cancel tests place a cancel in a phase by raising ``wcancel`` in
+the first cycle in which the testbench sees the walk's context in that
+phase. They read the phase and the update engine's state for that purpose
+only, and take the expected results from the reference walk and the
+cancellation rules. The testbench
 can stall the read and update hand-overs between transfers, because
 ``pst_adupd`` never holds back a context the walker offers, so the walker's
 held-update and update-timeout paths are reached only through that stall.
@@ -465,6 +603,8 @@ cycles with free content. The harness takes ``PWC_LAT`` from
 * Broadcasts are framed as ``pst_sdn`` sends them, in batches of one or two
   descriptors. A batch starts only after the walker's ``inv_ack`` for the
   previous one and while ``old_fill`` was low in the two cycles before.
+* ``wcancel`` follows the rule of section Formal wrapper, on MSHR IDs 0
+  and 1 of each slice, and is free otherwise.
 * Reset may be asserted in any cycle, and ``csr_walk_timeout`` is 16.
 
 The walk limit of 16 lets a walk read descriptors, make updates and meet
@@ -522,6 +662,13 @@ Each task asserts its own property and the four invariants below:
    * - ``bound_one``, ``bound_two``
      - ``a_walk_bound``: one request, picked freely at its acceptance, is
        answered within the bound below
+   * - ``cancel_one``, ``cancel_two``
+     - ``a_walk_cancel_bound``: the watched request, if its ``wcancel`` bit
+       rises while it waits, is answered within 13 cycles of the rise. With
+       it ``a_walk_cancel_owned``, ``a_walk_cancel_no_handover``,
+       ``a_walk_cancel_no_fill``, ``a_walk_cancel_no_ras`` and
+       ``a_walk_cancel_count``, the properties of the same names in section
+       Verification
    * - ``fill_one``, ``fill_two``
      - ``a_walk_no_marked_fill``: no S1WC, S2WC or NTLB fill from a marked
        context, and ``a_walk_marked_nocache``: the step engine uses no
@@ -545,7 +692,7 @@ internal signals of ``pst_walk``: the phase, timer, expired and stale flags
 of each context and the lookup, read, update and step registers in
 ``pst_walk_ctl``, the request fields, step event and stage-2 target of each
 context in ``pst_walk``, and the result register in ``pst_walk_out``. With
-them it states four invariants, which every task asserts and proves together
+them it states five invariants, which every task asserts and proves together
 with its property, so none of them is assumed:
 
 .. list-table::
@@ -577,6 +724,15 @@ with its property, so none of them is assumed:
        register. The cycles left of its allowance plus its context's timer
        are at least ``WALK_TIMEOUT + T_end``, or twice that while the walk
        is stale.
+   * - ``a_walk_cancel_track``
+     - The cancel flag of every context equals the one the harness follows
+       from the ports, a cancelled context is in ``S1WAIT``, ``S2WAIT``,
+       ``RDWAIT``, ``ADWAIT`` or ``DONE`` and holds no read or update in
+       the walker, and a cancelled context or result register belongs to a
+       request whose bit was seen. A watched request whose cancel counts
+       down is in the result register, or its context is cancelled and has
+       at least the cycles left that its phase needs (2 in ``DONE``, 4 on a
+       read or update, 3 after its walk-cache answer).
 
 The phase limits of ``a_walk_late`` follow the longest path of an expired
 walk: a leaf read answered just before its timeout is granted, its step,
@@ -591,15 +747,16 @@ the count reached the limit. For two contexts that is the figure
 Engines
 ^^^^^^^
 
-Every proof task runs two engines. ``smtbmc yices`` proves the properties
-by k-induction at depth 8: it checks the first 8 cycles after reset, and
+Every proof task runs two engines. ``smtbmc yices`` tries to prove the
+properties by k-induction at depth 8: it checks the first 8 cycles after reset, and
 that 8 cycles in which every assertion holds are always followed by a cycle
 in which they hold. ``abc pdr -l`` runs alongside, because a depth of 8
 cannot reach a broken answer bound, and pdr turns a design that breaks a
 property into a counterexample trace instead of a failed induction step.
 The ``-l`` turns off the anytime schedule that SymbiYosys gives pdr, with
-which the deep traces of planted bugs took longer to find. When the proof
-passes, k-induction finishes first and SymbiYosys stops pdr. ``make formal``
+which the deep traces of planted bugs took longer to find. Since the cancel
+invariant was added, the k-induction step fails at depth 8 on
+``a_walk_cancel_track`` in every task, and pdr proves each task. ``make formal``
 stops a proof file after 3,000 processor-seconds of all its engines, or after
 5,400 s of wall-clock time, and counts a task that fails, ends undecided,
 stops with an error or runs out of time as a failure, and names the
@@ -615,7 +772,10 @@ free values (``setundef -anyseq``) so that pdr can take the design.
 the interesting cases open. On the watched walk it reaches a read, an
 update, ``CHANGED``, ``ABORTED``, a cancel, a translation result, a result
 after a stale descriptor and, with ``c_walk_marked_answer``, a translation
-returned with ``RREC_AO`` set.
+returned with ``RREC_AO`` set. ``c_walk_cancelled``,
+``c_walk_cancel_read`` and ``c_walk_cancel_cross`` reach a cancelled
+result, one whose outstanding read was dropped with ``cancel_valid``, and a
+cancel that rises in the cycle of a translation result.
 
 Runs
 ^^^^
@@ -676,6 +836,37 @@ The tasks ``fill_one`` and ``fill_two``, the free mark bit of the request
 and the cover ``c_walk_marked_answer`` came with the answer-only mark, after
 the runs above, so no times are given for them here. ``make formal`` runs
 them with the other tasks of their files.
+
+With the free ``wcancel`` input and the cancel tasks, every task of both
+files was run with ``sby -f <file> -d <folder> <task>``, two tasks at a
+time on a shared machine. Every proof task passed by pdr after its
+k-induction step had failed, and ``reach_one`` reached every cover:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Task
+     - Result
+     - Wall time
+     - Processor time
+   * - ``cancel_one``
+     - Pass (pdr)
+     - 40 s
+     - 49 s
+   * - ``owned_one``, ``once_one``, ``bound_one``, ``fill_one``
+     - Pass (pdr)
+     - 76 to 100 s
+     - 55 to 56 s
+   * - ``cancel_two``, ``owned_two``, ``once_two``, ``bound_two``,
+       ``fill_two``
+     - Pass (pdr)
+     - 81 to 90 s
+     - 57 to 68 s
+   * - ``reach_one``
+     - Pass, every cover reached
+     - 139 s
+     - 115 s
 
 The proofs were also run against planted bugs, each applied to a copy of the
 walker RTL and never to the product. These are deliberate test bugs. The
@@ -738,7 +929,9 @@ Results
 -------
 
 Every test above passed in the last run of both walker builds
-(``make test FILTER=walk``), with the three-cycle walk-cache lookup. The
+(``scripts/run_tests.sh walk_`` and ``scripts/run_tests.sh walk2_``, the
+walker's share of ``make test``), with the three-cycle walk-cache lookup and
+the cancellation. The
 ``walk_perf`` test builds a 64 MiB guest footprint of 4 KiB pages over a
 64 MiB guest-physical window with 4 KiB stage-2 pages placed at random,
 warms the walk caches with 1,500 walks and then measures 3,000 loads in
@@ -756,6 +949,15 @@ random order with a fixed 60-cycle memory latency.
      - 4
      - 5.24
      - ``make test`` (``walk_perf``)
+   * - Cycles from the rise of ``wcancel`` to the last cancelled result,
+       every context cancelled at once, eight contexts
+     - 13
+     - 10
+     - ``make test`` (``walk_cancel_all``)
+   * - Reads or updates handed over after the cancel cycle
+     - 0
+     - 0
+     - ``make test`` (``walk_cancel_all``)
 
 In ``walk_perf`` the tables are built with every A, D and AF bit already
 set, so the walks make no updates. A walk that must set bits adds two memory

@@ -9,6 +9,8 @@ module pst_walk (
     wrsp_valid,
     wrsp_mshr,
     wrsp_rec,
+    wcancel,
+    cancel_count,
     s1_lk_valid,
     s1_lk_key,
     s1_rsp,
@@ -83,6 +85,8 @@ module pst_walk (
   output [NUM_SLICES-1:0] wrsp_valid;
   output [MSHR_ID_W-1:0] wrsp_mshr;
   output [RREC_W-1:0] wrsp_rec;
+  input [NUM_SLICES*MSHR_SLOTS-1:0] wcancel;
+  output cancel_count;
   output s1_lk_valid;
   output [S1K_W-1:0] s1_lk_key;
   input [S1R_W_TOTAL-1:0] s1_rsp;
@@ -140,6 +144,7 @@ module pst_walk (
   integer slice_sel;
   integer level_idx;
   integer ctx_dat;
+  integer slice_cancel;
 
   // Error record
   function automatic [RREC_W-1:0] walk_error;
@@ -233,6 +238,7 @@ module pst_walk (
   wire [WCTX_W-1:0] done_sel;
   wire done_ras_valid;
   wire [NUM_WALKERS-1:0] mark;
+  wire [NUM_WALKERS-1:0] cancel;
   wire s1f_valid;
   wire [WCTX_W-1:0] s1f_sel;
   wire s2wcf_valid;
@@ -242,14 +248,21 @@ module pst_walk (
   wire [WCTX_W-1:0] ntf_sel;
   wire [2:0] ntf_slot;
 
-  // Match broadcasts and read the outcome of each context
+  // Match broadcasts and cancels, and read the outcome of each context
   reg [NUM_WALKERS-1:0] stale_match;
   reg [NUM_WALKERS-1:0] mark_match;
   reg [NUM_WALKERS-1:0] rec_ok;
   reg [NUM_WALKERS-1:0] rec_error;
+  reg [NUM_WALKERS-1:0] cancel_match;
 
   always @* begin
     for (ctx_dec = 0; ctx_dec < NUM_WALKERS; ctx_dec = ctx_dec + 1) begin
+      cancel_match[ctx_dec] = 1'b0;
+      for (slice_cancel = 0; slice_cancel < NUM_SLICES; slice_cancel = slice_cancel + 1) begin
+        if (w_slice[ctx_dec] == slice_cancel[SLICE_ID_W-1:0]) begin
+          cancel_match[ctx_dec] = wcancel[slice_cancel*MSHR_SLOTS+{{(32 - MSHR_ID_W) {1'b0}}, w_mshr[ctx_dec]}];
+        end
+      end
       stale_match[ctx_dec] = sdn_bc_valid && pst_inv_stales_walk(
           sdn_bc_desc, w_mode[ctx_dec], w_vmid[ctx_dec], w_tagid[ctx_dec], w_vpn[ctx_dec]);
       mark_match[ctx_dec] = sdn_bc_valid &&
@@ -489,6 +502,7 @@ module pst_walk (
       .alloc_mark(alloc_mark),
       .stale_match(stale_match),
       .mark_match(mark_match),
+      .cancel_match(cancel_match),
       .rec_ok(rec_ok),
       .rec_error(rec_error),
       .s1lk_valid(s1_lk_valid),
@@ -554,7 +568,8 @@ module pst_walk (
       .ntf_sel(ntf_sel),
       .ntf_slot(ntf_slot),
       .stale(stale),
-      .mark(mark)
+      .mark(mark),
+      .cancel(cancel)
   );
 
   // Turn the walk-cache answers of marked walks into misses
@@ -739,6 +754,7 @@ module pst_walk (
       .done_mshr(w_mshr[done_sel]),
       .done_rec(w_rec[done_sel]),
       .done_mark(mark[done_sel] || mark_match[done_sel]),
+      .done_cancel(cancel[done_sel]),
       .done_ras_valid(done_ras_valid),
       .done_ras_class(w_ras_class[done_sel]),
       .done_core(w_core[done_sel]),
@@ -768,6 +784,7 @@ module pst_walk (
       .wrsp_valid(wrsp_valid),
       .wrsp_mshr(wrsp_mshr),
       .wrsp_rec(wrsp_rec),
+      .cancel_count(cancel_count),
       .ras_valid(ras_valid),
       .ras_event(ras_event),
       .s1_fill_valid(s1_fill_valid),

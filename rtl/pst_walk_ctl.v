@@ -10,6 +10,7 @@ module pst_walk_ctl (
     alloc_mark,
     stale_match,
     mark_match,
+    cancel_match,
     rec_ok,
     rec_error,
     s1lk_valid,
@@ -75,7 +76,8 @@ module pst_walk_ctl (
     ntf_sel,
     ntf_slot,
     stale,
-    mark
+    mark,
+    cancel
 );
 
   parameter NUM_SLICES = 4;
@@ -111,6 +113,7 @@ module pst_walk_ctl (
   input alloc_mark;
   input [NUM_WALKERS-1:0] stale_match;
   input [NUM_WALKERS-1:0] mark_match;
+  input [NUM_WALKERS-1:0] cancel_match;
   input [NUM_WALKERS-1:0] rec_ok;
   input [NUM_WALKERS-1:0] rec_error;
   output s1lk_valid;
@@ -177,6 +180,7 @@ module pst_walk_ctl (
   output reg [2:0] ntf_slot;
   output [NUM_WALKERS-1:0] stale;
   output [NUM_WALKERS-1:0] mark;
+  output [NUM_WALKERS-1:0] cancel;
 
   integer ctx_dec;
   integer item_idx;
@@ -202,6 +206,7 @@ module pst_walk_ctl (
   reg [PH_W-1:0] w_phase[0:NUM_WALKERS-1];
   reg [NUM_WALKERS-1:0] w_stale;
   reg [NUM_WALKERS-1:0] w_mark;
+  reg [NUM_WALKERS-1:0] w_cancel;
   reg [NUM_WALKERS-1:0] w_nocache;
   reg [CSR_TIMEOUT_W-1:0] w_timer[0:NUM_WALKERS-1];
   reg [NUM_WALKERS-1:0] w_expired;
@@ -229,6 +234,7 @@ module pst_walk_ctl (
   reg ad_v_q;
   reg [WCTX_W-1:0] ad_ctx_q;
   reg [WCTX_W-1:0] eng_ctx_q;
+  reg done_cancel_last;
 
   // Phase decode
   reg [NUM_WALKERS-1:0] ph_idle;
@@ -243,23 +249,26 @@ module pst_walk_ctl (
   reg [NUM_WALKERS-1:0] ph_fill;
   reg [NUM_WALKERS-1:0] upd_any;
   reg [NUM_WALKERS-1:0] stale_hit;
+  reg [NUM_WALKERS-1:0] cancel_now;
   reg [1:0] w_ad_off[0:NUM_WALKERS-1];
 
   always @* begin
     for (ctx_dec = 0; ctx_dec < NUM_WALKERS; ctx_dec = ctx_dec + 1) begin
-      ph_idle[ctx_dec]   = (w_phase[ctx_dec] == PH_IDLE);
-      ph_s1lk[ctx_dec]   = (w_phase[ctx_dec] == PH_S1LK);
-      ph_s2lk[ctx_dec]   = (w_phase[ctx_dec] == PH_S2LK);
-      ph_rdreq[ctx_dec]  = (w_phase[ctx_dec] == PH_RDREQ);
+      ph_idle[ctx_dec] = (w_phase[ctx_dec] == PH_IDLE);
+      ph_s1lk[ctx_dec] = (w_phase[ctx_dec] == PH_S1LK);
+      ph_s2lk[ctx_dec] = (w_phase[ctx_dec] == PH_S2LK);
+      ph_rdreq[ctx_dec] = (w_phase[ctx_dec] == PH_RDREQ);
       ph_rdwait[ctx_dec] = (w_phase[ctx_dec] == PH_RDWAIT);
-      ph_step[ctx_dec]   = (w_phase[ctx_dec] == PH_STEP);
-      ph_adreq[ctx_dec]  = (w_phase[ctx_dec] == PH_ADREQ);
+      ph_step[ctx_dec] = (w_phase[ctx_dec] == PH_STEP);
+      ph_adreq[ctx_dec] = (w_phase[ctx_dec] == PH_ADREQ);
       ph_adwait[ctx_dec] = (w_phase[ctx_dec] == PH_ADWAIT);
-      ph_done[ctx_dec]   = (w_phase[ctx_dec] == PH_DONE);
-      ph_fill[ctx_dec]   = (w_phase[ctx_dec] == PH_FILL);
-      w_ad_off[ctx_dec]  = w_ad_item[ctx_dec][1:0] - ITEM_A0[1:0];
-      upd_any[ctx_dec]   = (|w_af_need[ctx_dec]) || (|w_ga_need[ctx_dec]) || w_dneed[ctx_dec];
+      ph_done[ctx_dec] = (w_phase[ctx_dec] == PH_DONE);
+      ph_fill[ctx_dec] = (w_phase[ctx_dec] == PH_FILL);
+      w_ad_off[ctx_dec] = w_ad_item[ctx_dec][1:0] - ITEM_A0[1:0];
+      upd_any[ctx_dec] = (|w_af_need[ctx_dec]) || (|w_ga_need[ctx_dec]) || w_dneed[ctx_dec];
       stale_hit[ctx_dec] = stale_match[ctx_dec] && !ph_idle[ctx_dec];
+      cancel_now[ctx_dec] = w_cancel[ctx_dec] ||
+          (cancel_match[ctx_dec] && !ph_idle[ctx_dec] && !ph_fill[ctx_dec]);
     end
   end
 
@@ -288,12 +297,16 @@ module pst_walk_ctl (
   wire s1lk_any;
   assign s1lk_sel = walk_index(s1lk_grant);
 
+  // Drop a lookup granted in the cycle its context sees the cancel
+  wire s1lk_issue = s1lk_any && !(|(s1lk_grant & cancel_now));
+  wire s2lk_issue = |(ph_s2lk & ~cancel_now);
+
   pst_walk_arb #(
       .N(NUM_WALKERS)
   ) u_s1lk_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req(ph_s1lk),
+      .req(ph_s1lk & ~w_cancel),
       .accept(1'b1),
       .grant(s1lk_grant),
       .any(s1lk_any)
@@ -309,6 +322,7 @@ module pst_walk_ctl (
   wire [NUM_WALKERS-1:0] rd_grant;
   wire rd_any;
   wire rd_fire = rd_load && rd_any;
+  wire rd_issue = rd_any && !(|(rd_grant & cancel_now));
 
   assign rd_load = !rd_v_q || rd_ready;
   assign rd_sel  = walk_index(rd_grant);
@@ -318,7 +332,7 @@ module pst_walk_ctl (
   ) u_rd_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req(ph_rdreq & ~w_expired),
+      .req(ph_rdreq & ~w_expired & ~w_cancel),
       .accept(rd_load),
       .grant(rd_grant),
       .any(rd_any)
@@ -336,7 +350,7 @@ module pst_walk_ctl (
   ) u_eng_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req(ph_step),
+      .req(ph_step & ~w_cancel),
       .accept(1'b1),
       .grant(eng_grant),
       .any()
@@ -347,6 +361,7 @@ module pst_walk_ctl (
   wire [NUM_WALKERS-1:0] ad_grant;
   wire ad_any;
   wire ad_fire = ad_load && ad_any;
+  wire ad_issue = ad_any && !(|(ad_grant & cancel_now));
 
   assign ad_load = !ad_v_q || ad_ready;
   assign ad_sel = walk_index(ad_grant);
@@ -357,7 +372,7 @@ module pst_walk_ctl (
   ) u_ad_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req(ph_adreq & upd_any & ~w_stale & ~w_expired),
+      .req(ph_adreq & upd_any & ~w_stale & ~w_expired & ~w_cancel),
       .accept(ad_load),
       .grant(ad_grant),
       .any(ad_any)
@@ -379,18 +394,29 @@ module pst_walk_ctl (
   // The match gates the granted result after the arbiter instead of the
   // requests before it, to keep the broadcast port off the arbiter and the
   // result mux, and the other contexts then wait one cycle.
+  // Cancelled results go first, and no descriptor holds them back. After a
+  // cancelled result the others go first for one cycle, so a stream of
+  // cancels cannot starve a finished walk.
   reg [NUM_WALKERS-1:0] done_req;
+  reg [NUM_WALKERS-1:0] done_cancel_req;
+  reg [NUM_WALKERS-1:0] done_restart;
 
   always @* begin
     for (ctx_done = 0; ctx_done < NUM_WALKERS; ctx_done = ctx_done + 1) begin
-      done_req[ctx_done] = ph_done[ctx_done] && (rec_error[ctx_done] || !w_stale[ctx_done]);
+      done_req[ctx_done] = ph_done[ctx_done] && !w_cancel[ctx_done] &&
+          (rec_error[ctx_done] || !w_stale[ctx_done]);
+      done_cancel_req[ctx_done] = ph_done[ctx_done] && w_cancel[ctx_done];
+      done_restart[ctx_done] = ph_done[ctx_done] && w_stale[ctx_done] && !rec_error[ctx_done] &&
+          !cancel_now[ctx_done];
     end
   end
 
   wire [NUM_WALKERS-1:0] done_grant;
   wire done_any;
-  wire done_hit = |(done_grant & stale_hit & ~rec_error);
+  wire done_hit = |(done_grant & stale_hit & ~rec_error & ~w_cancel);
   wire [NUM_WALKERS-1:0] done_take = done_valid ? done_grant : {NUM_WALKERS{1'b0}};
+  wire done_cancel_first = (|done_cancel_req) && !(done_cancel_last && (|done_req));
+  wire [NUM_WALKERS-1:0] done_pick = done_cancel_first ? done_cancel_req : done_req;
 
   assign done_valid = done_any && !done_hit;
   assign done_sel = walk_index(done_grant);
@@ -401,7 +427,7 @@ module pst_walk_ctl (
   ) u_done_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req(done_req),
+      .req(done_pick),
       .accept(1'b1),
       .grant(done_grant),
       .any(done_any)
@@ -473,17 +499,23 @@ module pst_walk_ctl (
   // An expired context requests no further read or update, and it ends while
   // it waits for one, whether or not the memory port has accepted it. A read
   // or update still held in this unit is withdrawn.
+  // A cancelled context that has a read or update outstanding shares the
+  // cancel port with the expiries and goes ahead of them.
   reg [NUM_WALKERS-1:0] tmo_req;
   reg [NUM_WALKERS-1:0] tmo_limit;
+  reg [NUM_WALKERS-1:0] drop_req;
+  reg [NUM_WALKERS-1:0] mem_wait;
 
   always @* begin
     for (ctx_tmo = 0; ctx_tmo < NUM_WALKERS; ctx_tmo = ctx_tmo + 1) begin
       tmo_limit[ctx_tmo] = (csr_walk_timeout != {CSR_TIMEOUT_W{1'b0}}) &&
           (w_timer[ctx_tmo] >= csr_walk_timeout);
-      tmo_req[ctx_tmo] = w_expired[ctx_tmo] && (ph_rdreq[ctx_tmo] ||
-          (ph_adreq[ctx_tmo] && upd_any[ctx_tmo] && !w_stale[ctx_tmo]) ||
+      mem_wait[ctx_tmo] =
           (ph_rdwait[ctx_tmo] && !(rd_rsp_valid && rd_rsp_ctx == ctx_tmo[WCTX_W-1:0])) ||
-          (ph_adwait[ctx_tmo] && !(ad_rsp_valid && ad_rsp_ctx == ctx_tmo[WCTX_W-1:0])));
+          (ph_adwait[ctx_tmo] && !(ad_rsp_valid && ad_rsp_ctx == ctx_tmo[WCTX_W-1:0]));
+      tmo_req[ctx_tmo] = w_expired[ctx_tmo] && (ph_rdreq[ctx_tmo] ||
+          (ph_adreq[ctx_tmo] && upd_any[ctx_tmo] && !w_stale[ctx_tmo]) || mem_wait[ctx_tmo]);
+      drop_req[ctx_tmo] = w_cancel[ctx_tmo] && mem_wait[ctx_tmo];
     end
   end
 
@@ -496,7 +528,7 @@ module pst_walk_ctl (
   ) u_tmo_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req(tmo_req),
+      .req((|drop_req) ? drop_req : tmo_req),
       .accept(1'b1),
       .grant(tmo_onehot),
       .any(tmo_any)
@@ -507,6 +539,12 @@ module pst_walk_ctl (
   assign tmo_take = tmo_onehot;
   wire rd_withdraw = cancel_valid && rd_v_q && (rd_ctx_q == tmo_sel);
   wire ad_withdraw = cancel_valid && ad_v_q && (ad_ctx_q == tmo_sel);
+
+  // Withdraw a held read or update in the cycle its context sees the cancel
+  // Neither port has seen it, so it needs no cancel_valid, and the valid
+  // falls in the next cycle unless the port takes it in this one.
+  wire rd_drop = rd_v_q && cancel_now[rd_ctx_q];
+  wire ad_drop = ad_v_q && cancel_now[ad_ctx_q];
 
   // Lookup response owners
   // A context waits in S1WAIT or S2WAIT until its own answer, so an answer
@@ -570,6 +608,7 @@ module pst_walk_ctl (
       w_expired <= {NUM_WALKERS{1'b0}};
       w_stale   <= {NUM_WALKERS{1'b0}};
       w_mark    <= {NUM_WALKERS{1'b0}};
+      w_cancel  <= {NUM_WALKERS{1'b0}};
       w_nocache <= {NUM_WALKERS{1'b0}};
       w_dneed   <= {NUM_WALKERS{1'b0}};
       w_s1f_v   <= {NUM_WALKERS{1'b0}};
@@ -595,12 +634,21 @@ module pst_walk_ctl (
               w_ras_v[ctx_ctl]   <= 1'b0;
             end
           end
-          PH_S1LK:   if (s1lk_grant[ctx_ctl]) w_phase[ctx_ctl] <= PH_S1WAIT;
-          PH_S1WAIT: if (s1_take_c[ctx_ctl]) w_phase[ctx_ctl] <= PH_STEP;
-          PH_S2LK:   w_phase[ctx_ctl] <= PH_S2WAIT;
-          PH_S2WAIT: if (s2_take_c[ctx_ctl]) w_phase[ctx_ctl] <= PH_STEP;
+          PH_S1LK: begin
+            if (cancel_now[ctx_ctl]) w_phase[ctx_ctl] <= PH_DONE;
+            else if (s1lk_grant[ctx_ctl]) w_phase[ctx_ctl] <= PH_S1WAIT;
+          end
+          PH_S1WAIT: begin
+            if (s1_take_c[ctx_ctl]) w_phase[ctx_ctl] <= cancel_now[ctx_ctl] ? PH_DONE : PH_STEP;
+          end
+          PH_S2LK: w_phase[ctx_ctl] <= cancel_now[ctx_ctl] ? PH_DONE : PH_S2WAIT;
+          PH_S2WAIT: begin
+            if (s2_take_c[ctx_ctl]) w_phase[ctx_ctl] <= cancel_now[ctx_ctl] ? PH_DONE : PH_STEP;
+          end
           PH_RDREQ: begin
-            if (tmo_onehot[ctx_ctl]) begin
+            if (cancel_now[ctx_ctl]) begin
+              w_phase[ctx_ctl] <= PH_DONE;
+            end else if (tmo_onehot[ctx_ctl]) begin
               w_phase[ctx_ctl] <= PH_DONE;
               w_ras_v[ctx_ctl] <= 1'b1;
             end else if (rd_fire && rd_grant[ctx_ctl]) begin
@@ -609,15 +657,22 @@ module pst_walk_ctl (
           end
           PH_RDWAIT: begin
             if (rd_rsp_valid && rd_rsp_ctx == ctx_ctl[WCTX_W-1:0]) begin
-              w_phase[ctx_ctl] <= PH_STEP;
+              w_phase[ctx_ctl] <= cancel_now[ctx_ctl] ? PH_DONE : PH_STEP;
             end else if (tmo_onehot[ctx_ctl]) begin
               w_phase[ctx_ctl] <= PH_DONE;
               w_ras_v[ctx_ctl] <= 1'b1;
+            end else if (rd_drop && !rd_ready && rd_ctx_q == ctx_ctl[WCTX_W-1:0]) begin
+              w_phase[ctx_ctl] <= PH_DONE;
             end
           end
-          PH_STEP:   if (eng_grant[ctx_ctl]) w_phase[ctx_ctl] <= PH_STEPPING;
+          PH_STEP: begin
+            if (cancel_now[ctx_ctl]) w_phase[ctx_ctl] <= PH_DONE;
+            else if (eng_grant[ctx_ctl]) w_phase[ctx_ctl] <= PH_STEPPING;
+          end
           PH_STEPPING: begin
-            if (nx_restart) begin
+            if (cancel_now[ctx_ctl]) begin
+              w_phase[ctx_ctl] <= PH_DONE;
+            end else if (nx_restart) begin
               restart_walk(ctx_ctl[WCTX_W-1:0]);
               w_nocache[ctx_ctl] <= 1'b1;
             end else begin
@@ -632,7 +687,9 @@ module pst_walk_ctl (
             end
           end
           PH_ADREQ: begin
-            if (w_stale[ctx_ctl]) begin
+            if (cancel_now[ctx_ctl]) begin
+              w_phase[ctx_ctl] <= PH_DONE;
+            end else if (w_stale[ctx_ctl]) begin
               restart_walk(ctx_ctl[WCTX_W-1:0]);
               w_timer[ctx_ctl]   <= {CSR_TIMEOUT_W{1'b0}};
               w_expired[ctx_ctl] <= 1'b0;
@@ -646,7 +703,9 @@ module pst_walk_ctl (
             end
           end
           PH_ADWAIT: begin
-            if (ad_rsp_valid && ad_rsp_ctx == ctx_ctl[WCTX_W-1:0]) begin
+            if (ad_rsp_valid && ad_rsp_ctx == ctx_ctl[WCTX_W-1:0] && cancel_now[ctx_ctl]) begin
+              w_phase[ctx_ctl] <= PH_DONE;
+            end else if (ad_rsp_valid && ad_rsp_ctx == ctx_ctl[WCTX_W-1:0]) begin
               case (ad_rsp_status)
                 AD_ST_DONE: begin
                   w_phase[ctx_ctl] <= PH_ADREQ;
@@ -673,19 +732,22 @@ module pst_walk_ctl (
             end else if (tmo_onehot[ctx_ctl]) begin
               w_phase[ctx_ctl] <= PH_DONE;
               w_ras_v[ctx_ctl] <= 1'b1;
+            end else if (ad_drop && !ad_ready && ad_ctx_q == ctx_ctl[WCTX_W-1:0]) begin
+              w_phase[ctx_ctl] <= PH_DONE;
             end
           end
           PH_DONE: begin
-            if (w_stale[ctx_ctl] && !rec_error[ctx_ctl]) begin
-              restart_walk(ctx_ctl[WCTX_W-1:0]);
-              w_timer[ctx_ctl]   <= {CSR_TIMEOUT_W{1'b0}};
-              w_expired[ctx_ctl] <= 1'b0;
-            end else if (done_take[ctx_ctl]) begin
+            if (done_take[ctx_ctl]) begin
               // The registered mark is enough here. A descriptor that marks
               // the walk in this cycle also stales it, which holds the
               // translation back, so no marked walk reaches the fill phase.
-              w_phase[ctx_ctl] <= (rec_ok[ctx_ctl] && !w_mark[ctx_ctl]) ? PH_FILL : PH_IDLE;
+              w_phase[ctx_ctl] <= (rec_ok[ctx_ctl] && !w_mark[ctx_ctl] && !w_cancel[ctx_ctl]) ?
+                  PH_FILL : PH_IDLE;
               w_ras_v[ctx_ctl] <= 1'b0;
+            end else if (done_restart[ctx_ctl]) begin
+              restart_walk(ctx_ctl[WCTX_W-1:0]);
+              w_timer[ctx_ctl]   <= {CSR_TIMEOUT_W{1'b0}};
+              w_expired[ctx_ctl] <= 1'b0;
             end
           end
           PH_FILL: begin
@@ -705,7 +767,7 @@ module pst_walk_ctl (
               end
             end
           end
-          default:   w_phase[ctx_ctl] <= PH_IDLE;
+          default: w_phase[ctx_ctl] <= PH_IDLE;
         endcase
 
         // Mark answer-only walks
@@ -723,10 +785,17 @@ module pst_walk_ctl (
         if (stale_hit[ctx_ctl]) begin
           w_stale[ctx_ctl] <= 1'b1;
         end else if (ph_idle[ctx_ctl] || (ph_adreq[ctx_ctl] && w_stale[ctx_ctl]) ||
-                     (ph_done[ctx_ctl] && w_stale[ctx_ctl] && !rec_error[ctx_ctl]) ||
+                     done_restart[ctx_ctl] ||
                      (w_phase[ctx_ctl] == PH_ADWAIT && ad_rsp_valid &&
                       ad_rsp_ctx == ctx_ctl[WCTX_W-1:0] && ad_rsp_status == AD_ST_ABORTED)) begin
           w_stale[ctx_ctl] <= 1'b0;
+        end
+
+        // Cancel walks whose result has not left
+        if (done_take[ctx_ctl] || ph_idle[ctx_ctl]) begin
+          w_cancel[ctx_ctl] <= 1'b0;
+        end else if (cancel_match[ctx_ctl] && !ph_fill[ctx_ctl]) begin
+          w_cancel[ctx_ctl] <= 1'b1;
         end
       end
     end
@@ -749,13 +818,14 @@ module pst_walk_ctl (
       ad_v_q <= 1'b0;
       ad_ctx_q <= {WCTX_W{1'b0}};
       eng_ctx_q <= {WCTX_W{1'b0}};
+      done_cancel_last <= 1'b0;
     end else begin
       walk_en <= 1'b1;
 
       // Issue walk-cache lookups and track their answers
-      s1lk_v_q <= s1lk_any;
+      s1lk_v_q <= s1lk_issue;
       s1lk_ctx_q <= s1lk_sel;
-      s2lk_v_q <= |ph_s2lk;
+      s2lk_v_q <= s2lk_issue;
       s2lk_ctx_q <= s2lk_sel;
       s1p_v <= {s1p_v[PWC_LAT-2:0], s1lk_v_q};
       s1p_ctx <= {s1p_ctx[(PWC_LAT-1)*WCTX_W-1:0], s1lk_ctx_q};
@@ -764,22 +834,25 @@ module pst_walk_ctl (
 
       // Hold a read until the memory port takes it
       if (rd_load) begin
-        rd_v_q   <= rd_any;
+        rd_v_q   <= rd_issue;
         rd_ctx_q <= rd_sel;
-      end else if (rd_withdraw) begin
+      end else if (rd_withdraw || rd_drop) begin
         rd_v_q <= 1'b0;
       end
 
       // Hold an update until the update engine takes it
       if (ad_load) begin
-        ad_v_q   <= ad_any;
+        ad_v_q   <= ad_issue;
         ad_ctx_q <= ad_sel;
-      end else if (ad_withdraw) begin
+      end else if (ad_withdraw || ad_drop) begin
         ad_v_q <= 1'b0;
       end
 
       // Grant the step engine
       eng_ctx_q <= eng_sel;
+
+      // Note a cancelled result
+      done_cancel_last <= done_valid && done_cancel_first;
     end
   end
 
@@ -795,5 +868,6 @@ module pst_walk_ctl (
   assign eng_dneed = w_dneed[eng_ctx_q];
   assign stale = w_stale;
   assign mark = w_mark;
+  assign cancel = w_cancel;
 
 endmodule

@@ -8,6 +8,7 @@ module pst_walk_out (
     done_mshr,
     done_rec,
     done_mark,
+    done_cancel,
     done_ras_valid,
     done_ras_class,
     done_core,
@@ -37,6 +38,7 @@ module pst_walk_out (
     wrsp_valid,
     wrsp_mshr,
     wrsp_rec,
+    cancel_count,
     ras_valid,
     ras_event,
     s1_fill_valid,
@@ -63,6 +65,7 @@ module pst_walk_out (
   input [MSHR_ID_W-1:0] done_mshr;
   input [RREC_W-1:0] done_rec;
   input done_mark;
+  input done_cancel;
   input done_ras_valid;
   input [RAS_CLASS_W-1:0] done_ras_class;
   input [CORE_W-1:0] done_core;
@@ -92,6 +95,7 @@ module pst_walk_out (
   output [NUM_SLICES-1:0] wrsp_valid;
   output [MSHR_ID_W-1:0] wrsp_mshr;
   output [RREC_W-1:0] wrsp_rec;
+  output cancel_count;
   output ras_valid;
   output [RASE_W-1:0] ras_event;
   output s1_fill_valid;
@@ -129,6 +133,7 @@ module pst_walk_out (
   reg [MSHR_ID_W-1:0] wrsp_mshr_q;
   reg [RREC_W-1:0] wrsp_rec_q;
   reg ras_v_q;
+  reg cancel_count_q;
   reg [RASE_W-1:0] ras_event_q;
   reg s1f_v_q;
   reg [S1F_W-1:0] s1f_q;
@@ -142,27 +147,30 @@ module pst_walk_out (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wrsp_v_q  <= 1'b0;
-      ras_v_q   <= 1'b0;
-      s1f_v_q   <= 1'b0;
+      wrsp_v_q <= 1'b0;
+      ras_v_q <= 1'b0;
+      cancel_count_q <= 1'b0;
+      s1f_v_q <= 1'b0;
       s2wcf_v_q <= 1'b0;
-      ntf_v_q   <= 1'b0;
+      ntf_v_q <= 1'b0;
     end else begin
-      wrsp_v_q  <= done_valid;
-      ras_v_q   <= done_valid && done_ras_valid;
-      s1f_v_q   <= s1f_valid;
+      wrsp_v_q <= done_valid;
+      ras_v_q <= done_valid && done_ras_valid && !done_cancel;
+      cancel_count_q <= done_valid && done_cancel;
+      s1f_v_q <= s1f_valid;
       s2wcf_v_q <= s2wcf_valid;
-      ntf_v_q   <= ntf_valid;
+      ntf_v_q <= ntf_valid;
     end
   end
 
   always @(posedge clk) begin
     // Send a result with the current epoch and the context mark
+    // A cancelled walk sends only its status and the epoch.
     wrsp_slice_q <= done_slice;
     wrsp_mshr_q <= done_mshr;
-    wrsp_rec_q <= done_rec;
+    wrsp_rec_q <= done_cancel ? {{(RREC_W - STATUS_W) {1'b0}}, STATUS_CANCELLED} : done_rec;
     wrsp_rec_q[RREC_EPOCH_LSB+:EPOCH_W] <= walk_epoch;
-    wrsp_rec_q[RREC_AO_LSB] <= done_mark;
+    wrsp_rec_q[RREC_AO_LSB] <= done_mark && !done_cancel;
     ras_event_q[RASE_CLASS_LSB+:RAS_CLASS_W] <= done_ras_class;
     ras_event_q[RASE_CORE_LSB+:CORE_W] <= done_core;
     ras_event_q[RASE_ADDR_LSB+:PA_W] <= done_ras_addr;
@@ -206,6 +214,7 @@ module pst_walk_out (
   assign wrsp_valid = wrsp_onehot;
   assign wrsp_mshr = wrsp_mshr_q;
   assign wrsp_rec = wrsp_rec_q;
+  assign cancel_count = cancel_count_q;
   assign ras_valid = ras_v_q;
   assign ras_event = ras_event_q;
   assign s1_fill_valid = s1f_v_q;

@@ -3,7 +3,8 @@
 module pst_walk_once_sva #(
     parameter NUM_SLICES = 4,
     parameter NUM_WALKERS = 8,
-    parameter ONCE_END_CYCLES = 8 * NUM_WALKERS + 32
+    parameter ONCE_END_CYCLES = 8 * NUM_WALKERS + 32,
+    parameter ONCE_CANCEL_CYCLES = 13
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,6 +13,8 @@ module pst_walk_once_sva #(
     input logic [NUM_SLICES*148-1:0] wreq,
     input logic [NUM_SLICES-1:0] wrsp_valid,
     input logic [2:0] wrsp_mshr,
+    input logic [110:0] wrsp_rec,
+    input logic [NUM_SLICES*8-1:0] wcancel,
     input logic sdn_bc_valid,
     input logic [67:0] sdn_bc_desc,
     input logic [19:0] csr_walk_timeout
@@ -25,7 +28,8 @@ module pst_walk_once_sva #(
 
   // Stop on a record width that the port list no longer matches
   initial begin
-    if (WREQ_W != 148 || INVD_W != 68) $fatal(1, "pst_walk_once_sva: port widths out of date");
+    if (WREQ_W != 148 || INVD_W != 68 || RREC_W != 111 || MSHR_SLOTS != 8)
+      $fatal(1, "pst_walk_once_sva: port widths out of date");
   end
 
   // Requests waiting for their result, with their age and allowed age
@@ -122,6 +126,67 @@ module pst_walk_once_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) once_fresh);
   a_once_bound :
   assert property (@(posedge clk) disable iff (!rst_n) once_due);
+
+  // Cancels seen while a request waits, and the cycles since the first rise
+  logic [NUM_SLICES*NUM_IDS-1:0] once_cancel_prev;
+  logic [NUM_SLICES*NUM_IDS-1:0] once_cancel_seen;
+  logic [NUM_SLICES*NUM_IDS-1:0] once_cancel_timing;
+  logic [7:0] once_cancel_age[NUM_SLICES*NUM_IDS];
+  logic [NUM_SLICES*NUM_IDS-1:0] once_answer;
+
+  always_comb begin
+    once_answer = '0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (wrsp_valid[s]) once_answer[s*NUM_IDS+wrsp_mshr] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      once_cancel_prev   <= '0;
+      once_cancel_seen   <= '0;
+      once_cancel_timing <= '0;
+      for (int i = 0; i < NUM_SLICES * NUM_IDS; i++) once_cancel_age[i] <= '0;
+    end else begin
+      once_cancel_prev <= wcancel;
+      for (int i = 0; i < NUM_SLICES * NUM_IDS; i++) begin
+        if (once_cancel_timing[i] && once_cancel_age[i] != '1)
+          once_cancel_age[i] <= once_cancel_age[i] + 1'b1;
+        if (once_pend[i] && wcancel[i]) once_cancel_seen[i] <= 1'b1;
+        if (once_pend[i] && wcancel[i] && !once_cancel_prev[i] && !once_answer[i] &&
+            !once_cancel_timing[i]) begin
+          once_cancel_timing[i] <= 1'b1;
+          once_cancel_age[i] <= 8'd1;
+        end
+        if (once_answer[i]) begin
+          once_cancel_timing[i] <= 1'b0;
+          once_cancel_seen[i]   <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Answer a cancel within its bound, and only a request whose cancel was seen
+  logic once_cancel_due;
+  logic once_cancel_owned;
+
+  always_comb begin
+    once_cancel_due   = 1'b1;
+    once_cancel_owned = 1'b1;
+    for (int i = 0; i < NUM_SLICES * NUM_IDS; i++) begin
+      if (once_cancel_timing[i] && once_cancel_age[i] > ONCE_CANCEL_CYCLES) once_cancel_due = 1'b0;
+    end
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (wrsp_valid[s] && wrsp_rec[RREC_STATUS_LSB+:STATUS_W] == STATUS_CANCELLED &&
+          !once_cancel_seen[s*NUM_IDS+wrsp_mshr])
+        once_cancel_owned = 1'b0;
+    end
+  end
+
+  a_once_cancel_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) once_cancel_due);
+  a_once_cancel_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) once_cancel_owned);
 
 endmodule
 

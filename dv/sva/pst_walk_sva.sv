@@ -12,6 +12,8 @@ module pst_walk_sva #(
     input logic [NUM_SLICES-1:0] wrsp_valid,
     input logic [2:0] wrsp_mshr,
     input logic [110:0] wrsp_rec,
+    input logic [NUM_SLICES*8-1:0] wcancel,
+    input logic cancel_count,
     input logic rd_valid,
     input logic rd_ready,
     input logic [2:0] rd_ctx,
@@ -133,20 +135,78 @@ module pst_walk_sva #(
       cancel_valid |-> (sva_rd_out[cancel_ctx] || sva_ad_out[cancel_ctx] ||
                         (rd_valid && rd_ctx == cancel_ctx) || (ad_valid && ad_ctx == cancel_ctx)));
 
+  // Cancellation
+  // The checker follows the request of every context from the ports and
+  // cancels the context when its cancel bit is high before its result is
+  // taken into the result register.
+  logic [NUM_WALKERS-1:0] sva_live;
+  logic [NUM_WALKERS-1:0] sva_cancel;
+  logic [NUM_WALKERS-1:0] sva_cancel_bit;
+  logic [4:0] sva_id[NUM_WALKERS];
+  logic [4:0] sva_take_id;
+  logic sva_done_cancel;
+  logic sva_s1f_cancel;
+  logic sva_s2wcf_cancel;
+  logic sva_ntf_cancel;
+  wire sva_rsp_cancelled = (wrsp_valid != '0) &&
+      (wrsp_rec[RREC_STATUS_LSB+:STATUS_W] == STATUS_CANCELLED);
+
+  // Find the cancel bit of each context
+  always_comb begin
+    sva_take_id = '0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (wreq_valid[s] && wreq_ready[s]) sva_take_id = 5'(s * 8) + 5'(wreq[s*WREQ_W+:3]);
+    end
+    for (int c = 0; c < NUM_WALKERS; c++) sva_cancel_bit[c] = wcancel[sva_id[c]];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sva_live <= '0;
+      sva_cancel <= '0;
+      sva_done_cancel <= 1'b0;
+      sva_s1f_cancel <= 1'b0;
+      sva_s2wcf_cancel <= 1'b0;
+      sva_ntf_cancel <= 1'b0;
+      for (int c = 0; c < NUM_WALKERS; c++) sva_id[c] <= '0;
+    end else begin
+      for (int c = 0; c < NUM_WALKERS; c++) begin
+        if (alloc_take[c]) begin
+          sva_live[c] <= 1'b1;
+          sva_cancel[c] <= 1'b0;
+          sva_id[c] <= sva_take_id;
+        end else if (done_valid && done_sel == c) begin
+          sva_live[c] <= 1'b0;
+        end else if (sva_live[c] && sva_cancel_bit[c]) begin
+          sva_cancel[c] <= 1'b1;
+        end
+      end
+      sva_done_cancel  <= done_valid && sva_cancel[done_sel];
+      sva_s1f_cancel   <= s1_fill_pick && sva_cancel[s1_fill_sel];
+      sva_s2wcf_cancel <= s2wc_fill_pick && sva_cancel[s2wc_fill_sel];
+      sva_ntf_cancel   <= ntlb_fill_pick && sva_cancel[ntlb_fill_sel];
+    end
+  end
+
   // Handshake payloads hold until taken or withdrawn by a cancel
+  // A context that sees its cancel bit withdraws a held read or update
+  // without cancel_valid, because neither port has seen it. The checker
+  // sees that cancel in its own registered flag in the next cycle.
   wire sva_rd_withdraw = cancel_valid && rd_valid && (rd_ctx == cancel_ctx);
   wire sva_ad_withdraw = cancel_valid && ad_valid && (ad_ctx == cancel_ctx);
 
   a_rd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rd_valid && !rd_ready && !sva_rd_withdraw) |=> (rd_valid && $stable(
+      (rd_valid && !rd_ready && !sva_rd_withdraw) |=> ((rd_valid && $stable(
       rd_ctx
   ) && $stable(
       rd_addr
-  )));
+  )) || sva_cancel[$past(
+      rd_ctx
+  )]));
   a_ad_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (ad_valid && !ad_ready && !sva_ad_withdraw) |=>
-      (ad_valid && $stable(
+      ((ad_valid && $stable(
       ad_ctx
   ) && $stable(
       ad_addr
@@ -156,7 +216,9 @@ module pst_walk_sva #(
       ad_set
   ) && $stable(
       ad_host
-  )));
+  )) || sva_cancel[$past(
+      ad_ctx
+  )]));
 
   a_rd_withdraw :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -255,7 +317,7 @@ module pst_walk_sva #(
   // Flag the result of a marked context, and of no other
   a_walk_marked_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (wrsp_valid != '0) |-> (wrsp_rec[RREC_AO_LSB] == sva_done_marked));
+      (wrsp_valid != '0) |-> (wrsp_rec[RREC_AO_LSB] == (sva_done_marked && !sva_done_cancel)));
 
   // Record whether each context was marked before its last walk-cache answer
   logic [NUM_WALKERS-1:0] sva_answer_marked;
@@ -284,13 +346,50 @@ module pst_walk_sva #(
   a_walk_mark_stales :
   assert property (@(posedge clk) disable iff (!rst_n) (&sva_mark_covered));
 
+  // Answer a cancelled context with CANCELLED, and no other
+  a_walk_cancel_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wrsp_valid != '0) |-> (sva_rsp_cancelled == sva_done_cancel));
+
+  // Keep the other fields of a cancelled result at zero
+  a_walk_cancel_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sva_rsp_cancelled |-> ((wrsp_rec & ~(111'((1 << EPOCH_W) - 1) << RREC_EPOCH_LSB)) ==
+                             111'(STATUS_CANCELLED)));
+
+  // Present no read or update of a context after its cancel cycle
+  a_walk_cancel_no_read_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> !sva_cancel[rd_ctx]);
+  a_walk_cancel_no_update_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) ad_valid |-> !sva_cancel[ad_ctx]);
+
+  // Hand over no read or update after the cancel cycle
+  a_walk_cancel_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rd_valid && rd_ready) |-> !sva_cancel[rd_ctx]);
+  a_walk_cancel_no_update :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ad_valid && ad_ready) |-> !sva_cancel[ad_ctx]);
+
+  // Send no walk-cache fill from a cancelled context
+  a_walk_cancel_no_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !((s1_fill_valid && sva_s1f_cancel) || (s2wc_fill_valid && sva_s2wcf_cancel) ||
+        (ntlb_fill_valid && sva_ntf_cancel)));
+
+  // Raise no error event with a cancelled result, and count every one
+  a_walk_cancel_no_ras :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sva_rsp_cancelled && ras_valid));
+  a_walk_cancel_count :
+  assert property (@(posedge clk) disable iff (!rst_n) cancel_count == sva_rsp_cancelled);
+
   // Outputs stay low in reset
   always @(posedge clk) begin
     if (!rst_n) begin
       a_reset_low :
       assert (wreq_ready == '0 && wrsp_valid == '0 && !rd_valid && !ad_valid && !cancel_valid &&
               !s1_lk_valid && !s2_lk_valid && !s1_fill_valid && !s2wc_fill_valid &&
-              !ntlb_fill_valid && !inv_ack && !ras_valid);
+              !ntlb_fill_valid && !inv_ack && !ras_valid && !cancel_count);
     end
   end
 

@@ -22,6 +22,7 @@ module pst_walk_formal (
     sdn_bc_first,
     sdn_bc_last,
     sdn_bc_single,
+    wcancel_free,
     watch_pick
 );
 
@@ -41,6 +42,7 @@ module pst_walk_formal (
   localparam CHECK_BOUND = 2;
   localparam CHECK_REACH = 3;
   localparam CHECK_FILL = 4;
+  localparam CHECK_CANCEL = 5;
 
   // Walk limit and answer bounds of the specification
   // A limit of 16 lets a walk read descriptors and make updates before it
@@ -50,6 +52,7 @@ module pst_walk_formal (
   localparam WALK_BOUND = TIMEOUT + T_END;
   localparam STALE_BOUND = 2 * WALK_BOUND;
   localparam LEFT_W = 8;
+  localparam CANCEL_BOUND = 13;
 
   // Free bits of the cut inputs
   localparam REQ_FREE_W = 14;
@@ -79,6 +82,7 @@ module pst_walk_formal (
   input sdn_bc_first;
   input sdn_bc_last;
   input sdn_bc_single;
+  input [NUM_SLICES*2-1:0] wcancel_free;
   input watch_pick;
 
   // Place the free bits of a request in the fields that steer a walk
@@ -107,6 +111,7 @@ module pst_walk_formal (
   reg [S1R_W_TOTAL-1:0] s1_rsp;
   reg [S2R_W_TOTAL-1:0] s2_rsp;
   reg [INVD_W-1:0] sdn_bc_desc;
+  reg [NUM_SLICES*MSHR_SLOTS-1:0] wcancel;
   integer cut_i;
 
   always @(*) begin
@@ -144,6 +149,11 @@ module pst_walk_formal (
     sdn_bc_desc[INVD_PAGE_LSB+18] = sdn_bc_free[5];
     sdn_bc_desc[INVD_TAGID_LSB] = sdn_bc_free[6];
     sdn_bc_desc[INVD_VMID_LSB] = sdn_bc_free[7];
+
+    wcancel = {(NUM_SLICES * MSHR_SLOTS) {1'b0}};
+    for (cut_i = 0; cut_i < NUM_SLICES; cut_i = cut_i + 1) begin
+      wcancel[cut_i*MSHR_SLOTS+:2] = wcancel_free[cut_i*2+:2];
+    end
   end
 
   wire [NUM_SLICES-1:0] wreq_ready;
@@ -180,6 +190,7 @@ module pst_walk_formal (
   wire old_fill;
   wire ras_valid;
   wire [RASE_W-1:0] ras_event;
+  wire cancel_count;
 
   pst_walk #(
       .NUM_SLICES (NUM_SLICES),
@@ -193,6 +204,8 @@ module pst_walk_formal (
       .wrsp_valid(wrsp_valid),
       .wrsp_mshr(wrsp_mshr),
       .wrsp_rec(wrsp_rec),
+      .wcancel(wcancel),
+      .cancel_count(cancel_count),
       .s1_lk_valid(s1_lk_valid),
       .s1_lk_key(s1_lk_key),
       .s1_rsp(s1_rsp),
@@ -356,6 +369,51 @@ module pst_walk_formal (
     end
   end
 
+  // Raise a cancel only for a waiting request or in the cycle after its result,
+  // hold it until the result, and drop it within two cycles of the result
+  reg [NUM_SLICES*NUM_IDS-1:0] cancel_q;
+  reg [NUM_SLICES*NUM_IDS-1:0] answer1_q;
+  reg [NUM_SLICES*NUM_IDS-1:0] answer2_q;
+  reg [NUM_SLICES*NUM_IDS-1:0] cancel_seen_q;
+  reg [NUM_SLICES*NUM_IDS-1:0] answer_now;
+  integer env_i;
+
+  always @(*) begin
+    answer_now = {(NUM_SLICES * NUM_IDS) {1'b0}};
+    for (env_i = 0; env_i < NUM_SLICES; env_i = env_i + 1) begin
+      if (wrsp_valid[env_i]) answer_now[env_i*NUM_IDS+wrsp_mshr] = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_q <= {(NUM_SLICES * NUM_IDS) {1'b0}};
+      answer1_q <= {(NUM_SLICES * NUM_IDS) {1'b0}};
+      answer2_q <= {(NUM_SLICES * NUM_IDS) {1'b0}};
+      cancel_seen_q <= {(NUM_SLICES * NUM_IDS) {1'b0}};
+    end else begin
+      cancel_q <= wcancel;
+      answer1_q <= answer_now;
+      answer2_q <= answer1_q;
+      cancel_seen_q <= (cancel_seen_q | (wcancel & pend_q)) & ~answer_now;
+    end
+  end
+
+  always @(*) begin
+    if (!rst_n) assume (wcancel == {(NUM_SLICES * MSHR_SLOTS) {1'b0}});
+    for (env_i = 0; env_i < NUM_SLICES * NUM_IDS; env_i = env_i + 1) begin
+      if (rst_n) begin
+        assume (!wcancel[env_i] || pend_q[env_i] || answer1_q[env_i] || answer2_q[env_i]);
+        assume (!(wcancel[env_i] && !cancel_q[env_i]) || pend_q[env_i] || answer1_q[env_i]);
+        assume (!(cancel_q[env_i] && pend_q[env_i]) || wcancel[env_i]);
+      end
+    end
+    for (env_i = 0; env_i < NUM_SLICES; env_i = env_i + 1) begin
+      if (rst_n && req_take[env_i])
+        assume (!wcancel[env_i*NUM_IDS+wreq[env_i*WREQ_W+MREQ_MQID_LSB+:MSHR_ID_W]]);
+    end
+  end
+
   // Watch one request, picked freely at its acceptance, until its result
   reg watch_q;
   reg watch_used_q;
@@ -399,6 +457,37 @@ module pst_walk_formal (
     end
   end
 
+  // Count down from the rise of the watched request's cancel
+  reg cancel_on_q;
+  reg [LEFT_W-1:0] cancel_left_q;
+  reg watch_cancel_rise;
+  integer rise_i;
+
+  always @(*) begin
+    watch_cancel_rise = 1'b0;
+    for (rise_i = 0; rise_i < NUM_SLICES; rise_i = rise_i + 1) begin
+      if (watch_slice_q[rise_i] && wcancel[rise_i*NUM_IDS+watch_id_q] &&
+          !cancel_q[rise_i*NUM_IDS+watch_id_q])
+        watch_cancel_rise = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_on_q   <= 1'b0;
+      cancel_left_q <= {LEFT_W{1'b0}};
+    end else begin
+      if (cancel_left_q != {LEFT_W{1'b0}}) cancel_left_q <= cancel_left_q - 1'b1;
+      if (watch_q && watch_cancel_rise && !watch_answer && !cancel_on_q) begin
+        cancel_on_q   <= 1'b1;
+        cancel_left_q <= CANCEL_BOUND - 1;
+      end
+      if (watch_answer || !watch_q) cancel_on_q <= 1'b0;
+    end
+  end
+
+  wire cancel_due = !(cancel_on_q && cancel_left_q == {LEFT_W{1'b0}} && !watch_answer);
+
   // Slices never reuse an MSHR ID that waits for its result
   always @(*) begin
     for (reuse_i = 0; reuse_i < NUM_SLICES; reuse_i = reuse_i + 1) begin
@@ -426,6 +515,7 @@ module pst_walk_formal (
       if (CHECK == CHECK_OWNED) a_walk_owned : assert (rsp_owned);
       if (CHECK == CHECK_ONCE) a_walk_once : assert (rsp_first);
       if (CHECK == CHECK_BOUND) a_walk_bound : assert (answer_due);
+      if (CHECK == CHECK_CANCEL) a_walk_cancel_bound : assert (cancel_due);
     end
   end
 
@@ -646,12 +736,167 @@ module pst_walk_formal (
     end
   end
 
-  // Note a descriptor that stales the watched walk
-  reg watch_staled_q;
+  // Follow every context's request and cancel from the ports
+  reg [NUM_WALKERS-1:0] ctx_live_q;
+  reg [NUM_WALKERS-1:0] ctx_cancel_q;
+  reg [NUM_WALKERS*4-1:0] ctx_id_q;
+  reg [3:0] take_id;
+  reg [NUM_WALKERS-1:0] ctx_cancel_bit;
+  integer cid_i;
+
+  always @(*) begin
+    take_id = 4'd0;
+    for (cid_i = 0; cid_i < NUM_SLICES; cid_i = cid_i + 1) begin
+      if (req_take[cid_i]) take_id = cid_i * NUM_IDS + wreq[cid_i*WREQ_W+MREQ_MQID_LSB+:MSHR_ID_W];
+    end
+    for (cid_i = 0; cid_i < NUM_WALKERS; cid_i = cid_i + 1) begin
+      ctx_cancel_bit[cid_i] = wcancel[ctx_id_q[cid_i*4+:4]];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) watch_staled_q <= 1'b0;
-    else if (watch_stale) watch_staled_q <= 1'b1;
+    if (!rst_n) begin
+      ctx_live_q   <= {NUM_WALKERS{1'b0}};
+      ctx_cancel_q <= {NUM_WALKERS{1'b0}};
+      ctx_id_q     <= {(NUM_WALKERS * 4) {1'b0}};
+    end else begin
+      for (cid_i = 0; cid_i < NUM_WALKERS; cid_i = cid_i + 1) begin
+        if (u_dut.alloc_take[cid_i]) begin
+          ctx_live_q[cid_i] <= 1'b1;
+          ctx_cancel_q[cid_i] <= 1'b0;
+          ctx_id_q[cid_i*4+:4] <= take_id;
+        end else if (u_dut.u_ctl.done_valid && u_dut.u_ctl.done_sel == cid_i) begin
+          ctx_live_q[cid_i]   <= 1'b0;
+          ctx_cancel_q[cid_i] <= 1'b0;
+        end else if (ctx_live_q[cid_i] && ctx_cancel_bit[cid_i]) begin
+          ctx_cancel_q[cid_i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Cycles a cancelled context may still need for its result
+  function automatic [LEFT_W-1:0] pst_cancel_need;
+    input [3:0] phase;
+    input [2:0] lookup_left;
+    begin
+      case (phase)
+        PH_S1WAIT, PH_S2WAIT: pst_cancel_need = lookup_left + 3;
+        PH_RDWAIT, PH_ADWAIT: pst_cancel_need = 4;
+        default: pst_cancel_need = 2;
+      endcase
+    end
+  endfunction
+
+  // Check the cancel flags against the ports, and the watched cancel against its bound
+  reg cancel_ok;
+  reg [3:0] cxl_phase;
+  reg cxl_busy;
+  reg cxl_flag;
+  reg [3:0] cxl_id;
+  reg [2:0] cxl_left;
+  reg watch_in_result;
+  reg [3:0] result_id;
+  wire result_cancelled = u_dut.u_out.wrsp_rec_q[RREC_STATUS_LSB+:STATUS_W] == STATUS_CANCELLED;
+  integer cxl_c;
+  integer cxl_p;
+
+  always @(*) begin
+    cancel_ok = 1'b1;
+    for (cxl_c = 0; cxl_c < NUM_WALKERS; cxl_c = cxl_c + 1) begin
+      cxl_phase = u_dut.u_ctl.w_phase[cxl_c];
+      cxl_busy = cxl_phase != PH_IDLE && cxl_phase != PH_FILL;
+      cxl_flag = u_dut.u_ctl.w_cancel[cxl_c];
+      cxl_id = u_dut.w_slice[cxl_c] * NUM_IDS + u_dut.w_mshr[cxl_c];
+      if (ctx_live_q[cxl_c] != cxl_busy) cancel_ok = 1'b0;
+      if (cxl_busy && ctx_id_q[cxl_c*4+:4] != cxl_id) cancel_ok = 1'b0;
+      if (cxl_flag != (cxl_busy && ctx_cancel_q[cxl_c])) cancel_ok = 1'b0;
+      if (cxl_flag && !cancel_seen_q[cxl_id]) cancel_ok = 1'b0;
+      if (cxl_flag && cxl_phase != PH_S1WAIT && cxl_phase != PH_S2WAIT && cxl_phase != PH_RDWAIT &&
+          cxl_phase != PH_ADWAIT && cxl_phase != PH_DONE)
+        cancel_ok = 1'b0;
+      if (cxl_flag && u_dut.u_ctl.rd_v_q && u_dut.u_ctl.rd_ctx_q == cxl_c) cancel_ok = 1'b0;
+      if (cxl_flag && u_dut.u_ctl.ad_v_q && u_dut.u_ctl.ad_ctx_q == cxl_c) cancel_ok = 1'b0;
+    end
+
+    // Answer a cancelled result register only for a seen cancel
+    result_id = u_dut.u_out.wrsp_slice_q * NUM_IDS + u_dut.u_out.wrsp_mshr_q;
+    if (u_dut.u_out.wrsp_v_q && result_cancelled && !cancel_seen_q[result_id]) cancel_ok = 1'b0;
+    if (cancel_count != (u_dut.u_out.wrsp_v_q && result_cancelled)) cancel_ok = 1'b0;
+
+    // Find how long the watched cancelled walk may still take
+    watch_in_result = u_dut.u_out.wrsp_v_q && u_dut.u_out.wrsp_slice_q == watch_slice &&
+        u_dut.u_out.wrsp_mshr_q == watch_id_q;
+    cxl_phase = u_dut.u_ctl.w_phase[watch_ctx_q];
+    cxl_left = 3'd0;
+    if (cxl_phase == PH_S1WAIT) begin
+      if (u_dut.u_ctl.s1lk_v_q) cxl_left = PWC_LAT;
+      for (cxl_p = 0; cxl_p < PWC_LAT; cxl_p = cxl_p + 1) begin
+        if (u_dut.u_ctl.s1p_v[cxl_p] && u_dut.u_ctl.s1p_ctx[cxl_p*WCTX_W+:WCTX_W] == watch_ctx_q)
+          cxl_left = PWC_LAT - 1 - cxl_p;
+      end
+    end
+    if (cxl_phase == PH_S2WAIT) begin
+      if (u_dut.u_ctl.s2lk_v_q) cxl_left = PWC_LAT;
+      for (cxl_p = 0; cxl_p < PWC_LAT; cxl_p = cxl_p + 1) begin
+        if (u_dut.u_ctl.s2p_v[cxl_p] && u_dut.u_ctl.s2p_ctx[cxl_p*WCTX_W+:WCTX_W] == watch_ctx_q)
+          cxl_left = PWC_LAT - 1 - cxl_p;
+      end
+    end
+    if (cancel_on_q) begin
+      if (!watch_q || cancel_left_q > CANCEL_BOUND - 1) cancel_ok = 1'b0;
+      if (!watch_in_result && !(watch_busy && u_dut.u_ctl.w_cancel[watch_ctx_q] &&
+                                cancel_left_q >= pst_cancel_need(
+              cxl_phase, cxl_left
+          )))
+        cancel_ok = 1'b0;
+    end
+  end
+
+  // Hand no read or update to a cancelled context, fill none, and raise no event
+  wire cancel_handover = (rd_valid && rd_ready && ctx_cancel_q[rd_ctx]) ||
+      (ad_valid && ad_ready && ctx_cancel_q[ad_ctx]);
+  wire cancel_fill = (u_dut.u_ctl.s1f_valid && ctx_cancel_q[u_dut.u_ctl.s1f_sel]) ||
+      (u_dut.u_ctl.s2wcf_valid && ctx_cancel_q[u_dut.u_ctl.s2wcf_sel]) ||
+      (u_dut.u_ctl.ntf_valid && ctx_cancel_q[u_dut.u_ctl.ntf_sel]);
+  wire rsp_cancelled = (wrsp_valid != {NUM_SLICES{1'b0}}) &&
+      wrsp_rec[RREC_STATUS_LSB+:STATUS_W] == STATUS_CANCELLED;
+  reg cancel_owned;
+  integer own_i;
+
+  always @(*) begin
+    cancel_owned = 1'b1;
+    for (own_i = 0; own_i < NUM_SLICES; own_i = own_i + 1) begin
+      if (wrsp_valid[own_i] && rsp_cancelled && !cancel_seen_q[own_i*NUM_IDS+wrsp_mshr])
+        cancel_owned = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_walk_cancel_track : assert (cancel_ok);
+      if (CHECK == CHECK_CANCEL) begin
+        a_walk_cancel_owned : assert (cancel_owned);
+        a_walk_cancel_no_handover : assert (!cancel_handover);
+        a_walk_cancel_no_fill : assert (!cancel_fill);
+        a_walk_cancel_no_ras : assert (!(rsp_cancelled && ras_valid));
+        a_walk_cancel_count : assert (cancel_count == rsp_cancelled);
+      end
+    end
+  end
+
+  // Note a descriptor that stales the watched walk
+  reg watch_staled_q;
+  reg watch_read_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_staled_q <= 1'b0;
+      watch_read_q   <= 1'b0;
+    end else begin
+      if (watch_stale) watch_staled_q <= 1'b1;
+      if (watch_q && cancel_valid && cancel_ctx == watch_ctx_q && cancel_on_q) watch_read_q <= 1'b1;
+    end
   end
 
   // Reach reads, updates and their outcomes on the watched walk
@@ -668,6 +913,9 @@ module pst_walk_formal (
       c_walk_stale_answer : cover (watch_answer && watch_staled_q);
       c_walk_marked_answer :
       cover (watch_answer && wrsp_rec[RREC_AO_LSB] && wrsp_rec[RREC_STATUS_LSB+:STATUS_W] == STATUS_OK);
+      c_walk_cancelled : cover (watch_answer && rsp_cancelled);
+      c_walk_cancel_read : cover (watch_answer && rsp_cancelled && watch_read_q);
+      c_walk_cancel_cross : cover (watch_answer && !rsp_cancelled && watch_cancel_rise);
     end
   end
 

@@ -3,6 +3,7 @@ owned_two owned
 once_two once
 bound_two bound
 fill_two fill
+cancel_two cancel
 
 [options]
 mode prove
@@ -18,6 +19,7 @@ owned: read_slang -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step
 once: read_slang -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv --top pst_walk_formal -G CHECK=1 -G NUM_SLICES=2
 bound: read_slang -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv --top pst_walk_formal -G CHECK=2 -G NUM_SLICES=2
 fill: read_slang -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv --top pst_walk_formal -G CHECK=4 -G NUM_SLICES=2
+cancel: read_slang -I. pst_walk_arb.v pst_walk_chk.v pst_walk_ctl.v pst_walk_step.v pst_walk_out.v pst_walk.v pst_walk_formal.sv --top pst_walk_formal -G CHECK=5 -G NUM_SLICES=2
 prep -top pst_walk_formal
 memory_map
 flatten

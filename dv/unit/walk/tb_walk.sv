@@ -23,6 +23,8 @@ module tb_walk;
   logic [NUM_SLICES-1:0] wrsp_valid;
   logic [MSHR_ID_W-1:0] wrsp_mshr;
   logic [RREC_W-1:0] wrsp_rec;
+  logic [NUM_SLICES*MSHR_SLOTS-1:0] wcancel;
+  logic walk_cancel_count;
   logic s1_lk_valid;
   logic [S1K_W-1:0] s1_lk_key;
   logic [S1R_W_TOTAL-1:0] s1_rsp;
@@ -134,6 +136,8 @@ module tb_walk;
       .wrsp_valid(wrsp_valid),
       .wrsp_mshr(wrsp_mshr),
       .wrsp_rec(wrsp_rec),
+      .wcancel(wcancel),
+      .cancel_count(walk_cancel_count),
       .s1_lk_valid(s1_lk_valid),
       .s1_lk_key(s1_lk_key),
       .s1_rsp(s1_rsp),
@@ -403,6 +407,40 @@ module tb_walk;
   bit [EPOCH_W-1:0] tb_epoch_prev = 0;
   bit check_updates = 1;
 
+  // Cancel bits of the slices' MSHRs
+  typedef enum int {
+    CX_NONE,
+    CX_NOW,
+    CX_PHASE,
+    CX_RD_HELD,
+    CX_RD_OUT,
+    CX_AD_HELD,
+    CX_AD_READ,
+    CX_AD_WRITE,
+    CX_DONE_STALE,
+    CX_EXPIRED,
+    CX_RESULT,
+    CX_AFTER
+  } cx_kind_t;
+
+  cx_kind_t cx_kind[NUM_SLICES][NMSHR];
+  int cx_phase[NUM_SLICES][NMSHR];
+  int cx_want[NUM_SLICES][NMSHR];
+  bit cx_held[NUM_SLICES][NMSHR];
+  bit cx_rose[NUM_SLICES][NMSHR];
+  bit cx_after[NUM_SLICES][NMSHR];
+  bit cx_release[NUM_SLICES][NMSHR];
+  longint cx_rise[NUM_SLICES][NMSHR];
+  int issue_slice = 0;
+  int issue_mshr = 0;
+  int cx_results = 0;
+  int cx_lat_n = 0;
+  longint cx_lat_max = 0;
+
+  function automatic bit cx_busy(int s, int m);
+    return cx_held[s][m] || cx_kind[s][m] != CX_NONE || cx_release[s][m];
+  endfunction
+
   function automatic void fail(string msg);
     $display("ERROR @%0d: %s", cycle, msg);
     errors++;
@@ -442,11 +480,13 @@ module tb_walk;
     forever begin
       s = (slice < 0) ? $urandom_range(0, NUM_SLICES - 1) : slice;
       m = -1;
-      for (int i = 0; i < NMSHR; i++) if (!pend_v[s][i] && m < 0) m = i;
+      for (int i = 0; i < NMSHR; i++) if (!pend_v[s][i] && !cx_busy(s, i) && m < 0) m = i;
       if (m >= 0) break;
       @(posedge clk);
     end
     pend_v[s][m] = 1;
+    issue_slice = s;
+    issue_mshr = m;
     r.issued = cycle;
     pend[s][m] = r;
     slice_q[s].push_back(r);
@@ -527,7 +567,7 @@ module tb_walk;
     if (last_bc_seen < r.issued && !rec_eq(rec, e) && rec_eq(rec, r.at_issue)) e = r.at_issue;
     // A result leaves one cycle after its grant, so a descriptor that stales the
     // walk in the grant cycle must have kept every result but an error back
-    if (bc_valid_q && st != STATUS_ERROR) begin
+    if (bc_valid_q && st != STATUS_ERROR && st != STATUS_CANCELLED) begin
       held_checks++;
       if (pst_inv_stales_walk(bc_desc_q, r.ctx.mode[MODE_W-1:0], r.ctx.vmid, r.ctx.tagid, r.vpn))
         fail($sformatf("%s: result left after a descriptor that stales its walk", id));
@@ -535,6 +575,18 @@ module tb_walk;
     if (rec[RREC_EPOCH_LSB+:EPOCH_W] != tb_epoch_prev)
       fail($sformatf("%s: epoch %0d, expected %0d", id, rec[RREC_EPOCH_LSB+:EPOCH_W], tb_epoch_prev
            ));
+    // A cancel may cross the result only where the test allows it
+    if (st == STATUS_CANCELLED) begin
+      if (!cx_rose[s][m]) fail($sformatf("%s: cancelled without a cancel", id));
+      else if (cx_want[s][m] == 0) fail($sformatf("%s: cancelled, expected its result", id));
+      if ((rec & ~(RREC_W'((1 << EPOCH_W) - 1) << RREC_EPOCH_LSB)) != RREC_W'(STATUS_CANCELLED))
+        fail($sformatf("%s: cancelled result with other fields set", id));
+      if (cycle - cx_rise[s][m] > cx_lat_max) cx_lat_max = cycle - cx_rise[s][m];
+      cx_lat_n++;
+      return;
+    end
+    if (cx_want[s][m] == 1) fail($sformatf("%s: status %0d, expected cancelled", id, st));
+
     // An expired walk ends within the specification's bound of its start
     if (r.expect_err == CAUSE_TIMEOUT && csr_walk_timeout != 0 &&
         cycle - r.started > longint'(csr_walk_timeout) + TimeoutEnd)
@@ -651,6 +703,7 @@ module tb_walk;
             case (wrsp_rec[RREC_STATUS_LSB+:STATUS_W])
               STATUS_OK: ok_count++;
               STATUS_FAULT: fault_count++;
+              STATUS_CANCELLED: cx_results++;
               default: error_count++;
             endcase
           end
@@ -675,7 +728,11 @@ module tb_walk;
       for (int s = 0; s < NUM_SLICES; s++) for (int m = 0; m < NMSHR; m++) ao_busy[s][m] = 0;
     end else begin
       for (int s = 0; s < NUM_SLICES; s++) begin
-        if (wrsp_valid[s] && ao_busy[s][wrsp_mshr]) begin
+        if (wrsp_valid[s] && ao_busy[s][wrsp_mshr] &&
+            wrsp_rec[RREC_STATUS_LSB+:STATUS_W] == STATUS_CANCELLED) begin
+          ao_busy[s][wrsp_mshr] = 0;
+          if (wrsp_rec[RREC_AO_LSB]) fail("cancelled result with RREC_AO set");
+        end else if (wrsp_valid[s] && ao_busy[s][wrsp_mshr]) begin
           automatic int m = wrsp_mshr;
           ao_busy[s][m] = 0;
           ao_checked++;
@@ -835,6 +892,7 @@ module tb_walk;
   endfunction
 
   `include "walk_tb_mark.svh"
+  `include "walk_tb_cancel.svh"
   `include "walk_tb_tests.svh"
 
   initial begin

@@ -1714,6 +1714,11 @@ task automatic run_test(string name);
     "batch_epoch": t_batch_epoch();
     "mark_accept": t_mark_accept();
     "mark_nocache": t_mark_nocache();
+    "cancel_phases": t_cancel_phases();
+    "cancel_cross": t_cancel_cross();
+    "cancel_timeout": t_cancel_timeout();
+    "cancel_all": t_cancel_all();
+    "cancel_orphan": t_cancel_orphan();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
