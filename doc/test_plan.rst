@@ -229,6 +229,15 @@ A feature whose row names no cover point is checked by its tests alone.
        ``l1_fill_desc``, ``xbar_crossed``, ``xbar_layout_crossed``,
        ``l2slice_mark``, ``walk_mark_accept``
      -
+   * - A flush cancels the open lookups of its masked ports, a response in
+       the flush cycle answers its lookup, an ID reused in or after the flush
+       cycle names the new lookup only, and a cancelled walk makes no memory
+       access after cycle 16
+     - ``top_flush_smoke``, ``top2_flush_smoke``, ``top_flush_offsets``,
+       ``top2_flush_offsets``, ``top_flush_refetch``, ``top2_flush_refetch``,
+       ``top_flush_masks``, ``top2_flush_masks``, ``top_random_flush``,
+       ``top2_random_flush`` (see Walk cancellation)
+     -
    * - No L1, L2 or walk-cache write from an answer-only request
      - ``a_l1_no_marked_write`` of ``pst_l1tlb_sva``,
        ``a_l2_no_marked_write`` of ``pst_l2_mark_sva`` and
@@ -486,7 +495,9 @@ each restart starts the timeout count again.
 
 The plusarg ``+cycles`` sets the length and ``+resets`` the number of resets
 in mid-traffic, after each of which the registers and contexts are
-programmed again. The test prints its progress every 5,000 cycles and ends
+programmed again. The plusarg ``+flush_rate`` (0 by default) adds random
+flushes, as Walk cancellation describes. The test prints its progress every
+5,000 cycles and ends
 with ``PERF random_answers``, the number of answers and the cycles from the
 start of the traffic to the end of the drain.
 
@@ -549,6 +560,16 @@ start of the traffic to the end of the drain.
      - 2007
      - 20,000
      - 0
+   * - ``top_random_flush``
+     - full size
+     - 108
+     - 80,000
+     - 1
+   * - ``top2_random_flush``
+     - two cores
+     - 109
+     - 200,000
+     - 1
 
 On seed 2007 a seed sweep of ``top2_random`` found one page held in two
 4 KiB ways of an L2 set (Design review, row 46). ``top2_random_dupway`` is a
@@ -802,6 +823,86 @@ their checker.
 top-level build, ``pst_l2_mark_sva`` and ``pst_l2_mshr_sva`` in the slice
 testbenches, ``pst_l2_mark_sva`` also at the top level, and
 ``pst_walk_sva`` in the walker testbench and at the top level.
+
+Walk cancellation
+-----------------
+
+A test flushes a core's lookup ports through the testbench's flush driver,
+which pulses ``lk_flush_valid`` of one core for one cycle with a port mask,
+in the next cycle or in a chosen one. Several cores can flush in one cycle,
+a mask of 0 can be driven with the valid high, and a mask can be driven with
+the valid low. The scoreboard applies the rule of the interface
+specification (section Flushes) in each flush cycle. It first checks the
+responses of that cycle against their lookups, then cancels every lookup of
+a masked port that is still open, and only then records the lookups
+accepted in that cycle. A cancelled lookup frees its ID at once, so the
+lookup driver takes the IDs of a port flushed in the next cycle as free and
+can reuse one in the flush cycle itself. Any later response with the ID of
+a cancelled lookup fails, unless a new lookup with that ID is open, in which
+case the response is checked against the new lookup. Every response must
+also come at least two cycles after its lookup's acceptance and never with
+the internal status ``CANCELLED``. A cancelled lookup counts as done for the
+tests' waits and is left out of the open-lookup checks at the end of a test.
+The answer-time monitor closes the cancelled lookups and widens the bound of
+every other open lookup by one invalidation for each flush with a mask,
+including the lookups accepted in the flush cycle.
+
+The AXI model logs every AR and AW handshake with its cycle, so a test can
+check when a cancelled walk stopped reading.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and checks
+   * - ``top_flush_smoke``, ``top2_flush_smoke``
+     - A hit flushed one cycle after its acceptance must be cancelled, and
+       lookups after it and after a flush of idle ports are answered.
+   * - ``top_flush_offsets``, ``top2_flush_offsets``
+     - Five kinds of data lookup in a nested context: a hit, an L1 miss
+       that hits the L2 (warmed by core 1), a cold walk, a store merged into
+       a load's miss to a page whose D bit is clear (so the store replays),
+       and a load that finds the DTLB miss queue full behind eight walks.
+       A first trial times the lookup without a flush. The flush then comes
+       at offsets from 0 (the acceptance cycle) to two cycles past that
+       time, every offset up to 40 and over the last ten cycles and every
+       third offset between, once with the lookup's ID reused by a hit in
+       the flush cycle and once in the next cycle. A lookup flushed in cycle 1 must be
+       cancelled, a lookup accepted in the flush cycle must be answered, and
+       a hit must be answered in cycle 2, also when that is the flush cycle.
+       The lookup with the reused ID and the other lookups of the core must
+       be answered, and a later lookup of the page must return its
+       translation. After a cancelled walk or L2 hit the AXI port must see
+       no address handshake from 17 cycles after the flush, except the
+       write of an exclusive pair whose read was on the bus by then. The
+       check is skipped when the reused ID's page had left the L1, because
+       that lookup may read memory itself.
+   * - ``top_flush_refetch``, ``top2_flush_refetch``
+     - A cold walk flushed 3 cycles after acceptance and at half its answer
+       time, followed by a lookup of the same page accepted 0 to 10 cycles
+       after the flush, on the flushed port and on the other data port. The
+       flushed lookup must be cancelled and the new one answered with its
+       translation, so a miss that joins a cancelling walk is caught. Then a
+       walk of core 0 that core 1 joins one cycle later is flushed on core 0
+       2, 5 and 20 cycles after acceptance and at half the answer time, and
+       core 1's lookup must be answered.
+   * - ``top_flush_masks``, ``top2_flush_masks``
+     - Every mask 0 to 7 and a mask driven with ``lk_flush_valid`` low, each
+       once all three ports of core 0 hold a miss, eight flushes in consecutive cycles,
+       a flush of an idle core, flushes of up to four cores in one cycle
+       and a flush of every core while ``rst_n`` is low followed by a
+       lookup. Unmasked ports, the valid-low mask and the idle core must
+       cancel nothing, and each busy mask must cancel something.
+   * - ``top_random_flush``, ``top2_random_flush``
+     - The random test with ``+flush_rate=6``: in each cycle, with a chance
+       of 6 in 1,000, one core (or, one time in four, up to every core) is
+       flushed with a random mask from 0 to 7. The mask bit of a port with
+       an open error-page lookup is cleared, because a ``TIMEOUT`` lookup
+       stays open for thousands of cycles and would almost always be
+       cancelled, leaving too few for the error-page check. The test prints
+       the flushes and cancelled lookups and fails when either count is
+       zero.
 
 Seed sweeps
 -----------

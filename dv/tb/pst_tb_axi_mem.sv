@@ -45,6 +45,14 @@ module pst_tb_axi_mem (
     bit [63:0] data;
   } req_t;
 
+  typedef struct {
+    longint    cycle;
+    bit        write;
+    bit [3:0]  id;
+    bit [47:0] addr;
+    bit        excl;
+  } addr_rec_t;
+
   pst_mem mem;
 
   // Latency and backpressure knobs
@@ -75,6 +83,10 @@ module pst_tb_axi_mem (
   int exclusive_writes = 0;
   int exclusive_fails = 0;
   int out_of_order = 0;
+
+  // Every AR and AW handshake, with its cycle on the count of cycle above
+  bit addr_log_on = 1;
+  addr_rec_t addr_log[$];
 
   bit rd_busy[16];
   bit wr_busy[16];
@@ -170,6 +182,7 @@ module pst_tb_axi_mem (
           proto($sformatf("AR len=%0d size=%0d burst=%0d addr=%h", arlen, arsize, arburst, araddr));
         if (rd_busy[arid]) proto($sformatf("AR ID %0d reused while a read is outstanding", arid));
         rd_busy[arid] = 1;
+        if (addr_log_on) addr_log.push_back('{cycle, 1'b0, arid, araddr, arlock});
         req.id = arid;
         req.addr = araddr;
         req.excl = arlock;
@@ -212,6 +225,7 @@ module pst_tb_axi_mem (
           proto($sformatf("AW len=%0d size=%0d burst=%0d addr=%h", awlen, awsize, awburst, awaddr));
         if (wr_busy[awid]) proto($sformatf("AW ID %0d reused while a write is outstanding", awid));
         wr_busy[awid] = 1;
+        if (addr_log_on) addr_log.push_back('{cycle, 1'b1, awid, awaddr, awlock});
         req.id = awid;
         req.addr = awaddr;
         req.excl = awlock;
@@ -270,6 +284,19 @@ module pst_tb_axi_mem (
       wready  <= chance(ready_percent);
     end
   end
+
+  // Address handshakes to one 8-byte word from a cycle on
+  function automatic int addr_count(bit [47:0] addr, longint from_cycle, bit write = 0);
+    int n = 0;
+    for (int k = addr_log.size() - 1; k >= 0 && addr_log[k].cycle >= from_cycle; k--)
+      if (addr_log[k].addr[47:3] == addr[47:3] && addr_log[k].write == write) n++;
+    return n;
+  endfunction
+
+  // Cycle of the last address handshake, of any address, from a cycle on, or -1
+  function automatic longint addr_last(longint from_cycle);
+    return addr_log.size() > 0 && addr_log[$].cycle >= from_cycle ? addr_log[$].cycle : -1;
+  endfunction
 
   function int pending();
     return rd_q.size() + wr_q.size() + aw_q.size() + w_q.size();

@@ -14,6 +14,7 @@ longint bound_worst_limit = 0;
 longint bound_answered = 0;
 int bound_late = 0;
 int bound_inv_busy = 0;
+int bound_flushes_now = 0;
 
 // Slice resources of both builds
 localparam int BOUND_MSHRS = 8;
@@ -121,6 +122,19 @@ always @(posedge clk or negedge rst_n) begin
             (reg_timeout == 0 || reg_timeout > bound_timeout[p][i]))
           bound_timeout[p][i] = reg_timeout;
 
+    // Close cancelled lookups, and widen the bound of the others by one
+    // invalidation per flush. A lookup accepted in the flush cycle counts it too.
+    bound_flushes_now = 0;
+    for (int c = 0; c < NUM_CORES; c++)
+      if (lk_flush_valid[c] && lk_flush_ports[3*c+:3] != 0) begin
+        bound_flushes_now++;
+        for (int k = 0; k < 3; k++)
+          if (lk_flush_ports[3*c+k]) for (int i = 0; i < 16; i++) bound_open[3*c+k][i] = 0;
+      end
+    if (bound_flushes_now > 0)
+      for (int p = 0; p < NUM_PORTS; p++)
+        for (int i = 0; i < 16; i++) if (bound_open[p][i]) bound_invs[p][i] += bound_flushes_now;
+
     // Open accepted lookups
     for (int p = 0; p < NUM_PORTS; p++) begin
       int id;
@@ -129,7 +143,7 @@ always @(posedge clk or negedge rst_n) begin
         bound_open[p][id] = 1;
         bound_accept[p][id] = bound_cycle;
         bound_timeout[p][id] = reg_timeout;
-        bound_invs[p][id] = bound_inv_busy;
+        bound_invs[p][id] = bound_inv_busy + bound_flushes_now;
         bound_va[p][id] = lk_req_va[p*VA_W+:VA_W];
       end
     end

@@ -1246,7 +1246,7 @@ static task automatic test_regs();
   apb_expect(0, REG_ID, 0, 1, 4'hF, 3'b110);
   apb_expect(0, 12'h018, 0, 1);
   apb_expect(0, 12'h028, 0, 1);
-  apb_expect(1, 12'h060, 0, 1);
+  apb_expect(1, 12'h064, 0, 1);
   apb_expect(0, 12'h0FC, 0, 1);
   apb_expect(0, 12'h002, 0, 1);
   apb_expect(0, core_reg(0, 6'h2C), 0, 1);
@@ -1646,12 +1646,16 @@ static task automatic test_random();
   int cross_lookups = 0;
   int frag_lookups = 0;
   int resets_done = 0;
+  int flush_rate;
+  longint start_flushes = flushes;
+  longint start_cancels = cancels;
   longint start_cycle;
   longint start_responses;
   if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
   if (!$value$plusargs("resets=%d", resets)) resets = 0;
   if (!$value$plusargs("depth=%d", depth)) depth = 6;
   if (!$value$plusargs("edit_gap=%d", edit_gap)) edit_gap = 500;
+  if (!$value$plusargs("flush_rate=%d", flush_rate)) flush_rate = 0;
   rmaps.delete();
   rctx.delete();
   emaps.delete();
@@ -1761,6 +1765,27 @@ static task automatic test_random();
       end
     end
 
+    // Flush random cores with random masks, mask 0 included, at flush_rate per 1000 cycles
+    begin
+      while (random_active && flush_rate > 0) begin
+        @(posedge clk);
+        if ($urandom % 1000 < flush_rate) begin
+          int n = ($urandom % 4 == 0) ? 1 + $urandom % NUM_CORES : 1;
+          bit spare[NUM_PORTS];
+
+          // Spare the ports of open error-page lookups, because a timeout takes
+          // thousands of cycles and would almost always be cancelled
+          foreach (elooks[k]) if (!seq_done.exists(elooks[k].seq)) spare[elooks[k].port] = 1;
+          for (int k = 0; k < n; k++) begin
+            int core = $urandom % NUM_CORES;
+            bit [2:0] mask = 3'($urandom % 8);
+            for (int j = 0; j < 3; j++) if (spare[3*core+j]) mask[j] = 0;
+            flush_nb(core, mask);
+          end
+        end
+      end
+    end
+
     // Record the address space of each error-page lookup once it is accepted
     begin
       while (random_active) begin
@@ -1814,6 +1839,12 @@ static task automatic test_random();
            fault_causes[CAUSE_PERM_READ], fault_causes[CAUSE_PERM_WRITE],
            fault_causes[CAUSE_PERM_EXEC], fault_causes[CAUSE_PERM_USER]);
   random_error_check();
+  if (flush_rate > 0) begin
+    $display("random: %0d flushes, %0d lookups cancelled", flushes - start_flushes,
+             cancels - start_cancels);
+    if (flushes == start_flushes || cancels == start_cancels)
+      fail("random: flushes were asked for, but none was made or none cancelled a lookup");
+  end
   $display("PERF random_answers %0d in %0d cycles (%0d ok, %0d fault, %0d error), %0d from older table versions",
            responses - start_responses, cycle - start_cycle, resp_ok, resp_fault, resp_error,
            model.used_old);

@@ -14,7 +14,24 @@ module tb_top;
     bit        user;
     int        gap;
     int        seq;
+    bit        use_id;
+    bit [3:0]  id;
+    longint    at;
   } lk_item_t;
+
+  typedef struct {
+    int     core;
+    bit [2:0] mask;
+    longint at;
+    bit     quiet;
+  } flush_item_t;
+
+  typedef struct {
+    longint cycle;
+    int     core;
+    bit [2:0] mask;
+    int     cancelled;
+  } flush_rec_t;
 
   typedef struct {
     bit [3:0]  kind;
@@ -233,6 +250,19 @@ module tb_top;
   longint resp_error = 0;
   int error_count_by_cause[16];
 
+  // Flush driver and scoreboard state
+  flush_item_t flush_q[$];
+  flush_rec_t flush_log[$];
+  bit [2:0] flush_next[NUM_CORES];
+  longint flushes = 0;
+  longint flush_pulses = 0;
+  longint cancels = 0;
+  bit seq_cancelled[int];
+  longint seq_cancel_cycle[int];
+  longint seq_answer_cycle[int];
+  int cancelled_seq[NUM_PORTS][16];
+  longint cancelled_cycle[NUM_PORTS][16];
+
   // Invalidation driver state
   inv_item_t inv_q[NUM_CORES][$];
   bit inv_busy[NUM_CORES];
@@ -329,6 +359,10 @@ module tb_top;
         end
         REG_ERRLOG_INFO, REG_ERRLOG_ADDR_LO, REG_ERRLOG_ADDR_HI: begin
           err = write;
+          check_read = 0;
+        end
+        REG_CANCEL_COUNT: begin
+          err = 0;
           check_read = 0;
         end
         REG_ERRLOG_CLEAR: begin
@@ -493,6 +527,8 @@ module tb_top;
       inv_busy[c] = 0;
       inv_q[c].delete();
     end
+    flush_q.delete();
+    for (int p = 0; p < NUM_PORTS; p++) for (int i = 0; i < 16; i++) cancelled_cycle[p][i] = 0;
     outstanding = 0;
     inv_outstanding = 0;
   endfunction
@@ -502,6 +538,8 @@ module tb_top;
     if (!rst_n) begin
       lk_req_valid  <= 0;
       inv_req_valid <= 0;
+      take_flush();
+      drive_flush();
       abandon_all();
       reg_reset();
       inv_seen_since_reset = 0;
@@ -510,8 +548,11 @@ module tb_top;
     end else tick();
   end
 
+  longint tick_time = -1000;
+
   task automatic tick();
     cycle++;
+    tick_time = $time;
     in_reset = 0;
 
     // Check responses
@@ -520,9 +561,13 @@ module tb_top;
         int id = lk_rsp_id[p*LK_ID_W+:LK_ID_W];
         rsp_t got = sample_rsp(p);
         string why;
-        if (!id_busy[p][id])
-          fail($sformatf("port %0d: response for ID %0d with no request outstanding", p, id));
-        else begin
+        if (!id_busy[p][id]) begin
+          if (cancelled_cycle[p][id] > 0)
+            fail($sformatf(
+                 "port %0d: response for ID %0d with no request outstanding, after lookup %0d of that ID was cancelled in cycle %0d",
+                 p, id, cancelled_seq[p][id], cancelled_cycle[p][id]));
+          else fail($sformatf("port %0d: response for ID %0d with no request outstanding", p, id));
+        end else begin
           lookup_t lk = pending[p][id];
           id_busy[p][id] = 0;
           outstanding--;
@@ -531,12 +576,20 @@ module tb_top;
           else if (got.status == STATUS_FAULT) resp_fault++;
           else resp_error++;
           if (got.status == STATUS_ERROR) error_count_by_cause[got.cause]++;
+          if (got.status == STATUS_CANCELLED)
+            fail($sformatf("port %0d id %0d va %h accepted cycle %0d: response with status CANCELLED",
+                           p, id, lk.va, lk.accept_cycle));
           seq_done[lk.seq] = 1;
           seq_rsp[lk.seq] = got;
           if (tracing())
             $display("trace %0t cycle %0d: port %0d id %0d va %h answered %s", $time, cycle, p, id,
                      lk.va, rsp_str(got));
           seq_latency[lk.seq] = int'(cycle - lk.accept_cycle);
+          seq_answer_cycle[lk.seq] = cycle;
+          if (seq_latency[lk.seq] < 2)
+            fail($sformatf(
+                 "port %0d id %0d va %h accepted cycle %0d: answered %0d cycles after acceptance, before cycle 2",
+                 p, id, lk.va, lk.accept_cycle, seq_latency[lk.seq]));
           if (seq_latency[lk.seq] > max_latency) begin
             max_latency = seq_latency[lk.seq];
             max_latency_va = lk.va;
@@ -562,6 +615,38 @@ module tb_top;
                  ));
         end
       end
+    end
+
+    // Cancel the open lookups of flushed ports
+    for (int c = 0; c < NUM_CORES; c++) begin
+      bit [2:0] mask = lk_flush_ports[3*c+:3];
+      if (!lk_flush_valid[c]) continue;
+      flush_pulses++;
+      if (mask == 0) continue;
+      flushes++;
+      flush_log.push_back('{cycle, c, mask, 0});
+      for (int k = 0; k < 3; k++) begin
+        int p = 3 * c + k;
+        if (!mask[k]) continue;
+        for (int i = 0; i < 16; i++) begin
+          if (!id_busy[p][i] || pending[p][i].accept_cycle >= cycle) continue;
+          id_busy[p][i] = 0;
+          outstanding--;
+          cancels++;
+          flush_log[$].cancelled++;
+          seq_done[pending[p][i].seq] = 1;
+          seq_cancelled[pending[p][i].seq] = 1;
+          seq_cancel_cycle[pending[p][i].seq] = cycle;
+          cancelled_seq[p][i] = pending[p][i].seq;
+          cancelled_cycle[p][i] = cycle;
+          if (tracing())
+            $display("trace %0t cycle %0d: port %0d id %0d va %h cancelled", $time, cycle, p, i,
+                     pending[p][i].va);
+        end
+      end
+      if (tracing())
+        $display("trace %0t cycle %0d: core %0d flush mask %b, %0d cancelled", $time, cycle, c,
+                 mask, flush_log[$].cancelled);
     end
 
     // Record accepted lookups
@@ -653,6 +738,9 @@ module tb_top;
         fail($sformatf("APB read %h: %h, expected %h", apb_paddr, apb_prdata, rdata));
     end
 
+    // Take the flushes due in the next cycle
+    take_flush();
+
     // Drive lookups
     begin
       logic [NUM_PORTS-1:0] valid_next = lk_req_valid;
@@ -666,7 +754,17 @@ module tb_top;
           if (lk_gap[p] > 0) lk_gap[p]--;
           else if (lk_q[p].size() > 0) begin
             int free_ids[$];
-            for (int i = 0; i < 16; i++) if (!id_busy[p][i]) free_ids.push_back(i);
+            lk_item_t head = lk_q[p][0];
+            bit flushing = flush_next[core_of(p)][p%3];
+
+            // Take the IDs of a port flushed in the next cycle as free, because the
+            // lookups that hold them are answered or cancelled by the end of it
+            for (int i = 0; i < 16; i++) if (!id_busy[p][i] || flushing) free_ids.push_back(i);
+            if (head.use_id) begin
+              free_ids.delete();
+              if (!id_busy[p][head.id] || flushing) free_ids.push_back(head.id);
+            end
+            if (head.at > cycle + 1) free_ids.delete();
             if (free_ids.size() > 0) begin
               lk_item_t it = lk_q[p].pop_front();
               valid_next[p] = 1;
@@ -686,6 +784,9 @@ module tb_top;
       lk_req_write <= write_next;
       lk_req_user <= user_next;
     end
+
+    // Drive flushes
+    drive_flush();
 
     // Drive invalidations
     begin
@@ -741,6 +842,42 @@ module tb_top;
   endtask
 
   int cur_seq[NUM_PORTS];
+
+  // Gather the flushes due in the next cycle, one mask per core
+  function automatic void take_flush();
+    flush_item_t keep[$];
+    for (int c = 0; c < NUM_CORES; c++) flush_next[c] = 0;
+    foreach (flush_q[k]) begin
+      if (flush_q[k].at > cycle + 1) keep.push_back(flush_q[k]);
+      else begin
+        if (flush_q[k].at > 0 && flush_q[k].at < cycle + 1)
+          fail($sformatf("stimulus: flush of core %0d for cycle %0d taken in cycle %0d",
+                         flush_q[k].core, flush_q[k].at, cycle + 1));
+        if (flush_q[k].quiet) flush_quiet[flush_q[k].core] |= flush_q[k].mask;
+        else if (flush_q[k].mask == 0) flush_zero[flush_q[k].core] = 1;
+        else flush_next[flush_q[k].core] |= flush_q[k].mask;
+      end
+    end
+    flush_q = keep;
+  endfunction
+
+  // Drive the gathered flushes for one cycle. A valid with a mask of 0, and a mask
+  // with the valid low, are driven only when a test asks for them.
+  bit flush_zero[NUM_CORES];
+  bit [2:0] flush_quiet[NUM_CORES];
+  function automatic void drive_flush();
+    logic [NUM_CORES-1:0] valid_next = '0;
+    logic [NUM_PORTS-1:0] ports_next = '0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      valid_next[c] = flush_next[c] != 0 || flush_zero[c];
+      ports_next[3*c+:3] = valid_next[c] ? flush_next[c] : flush_quiet[c];
+      flush_next[c] = 0;
+      flush_zero[c] = 0;
+      flush_quiet[c] = 0;
+    end
+    lk_flush_valid <= valid_next;
+    lk_flush_ports <= ports_next;
+  endfunction
   int inv_drive_seq[NUM_CORES];
   int reported_mem_errors = 0;
   bit in_reset = 0;
