@@ -339,11 +339,13 @@ all dead from the cycle in which the bit is seen until they are answered.
   never makes the MSHR walk again.
 - An MSHR whose waiters are all dead cancels, judged on its waiters after
   the merges and fill-window joins of the same cycle, so a live miss that
-  merges in that cycle keeps it alive. An MSHR with no waiter never cancels,
-  and neither does an MSHR that already holds its walk result (one that
-  arrives in the decision cycle included). Such an MSHR forwards
-  ``STATUS_CANCELLED`` to its dead waiters as it reaches them, and writes its
-  fill under the usual rules.
+  merges in that cycle keeps it alive. An MSHR with no waiter never cancels.
+  An MSHR that already holds its walk result cancels without a ``wcancel``
+  bit: it forwards ``STATUS_CANCELLED`` to its dead waiters and drops a fill
+  that has not yet been granted S0. A fill granted before the cancel is
+  written, and the MSHR counts as a writer of its page until the fill's
+  settle window ends, so a second MSHR never writes the page into another
+  way.
 - A miss that is dead at S3 sends no walk request. It is answered
   ``STATUS_CANCELLED`` as a waiter of an MSHR that is cancelled from its
   allocation, or by another path that takes no walk.

@@ -313,6 +313,15 @@ cycles for each forward and each replay, and an allowance for every broadcast
 cycle. ``pst_l2slice_sva`` also checks that a new miss never allocates an
 MSHR kept for the parked misses.
 
+Cancellation (see `Cancellation`_) keeps these bounds. A dead lookup is
+answered at S2 as a hit is. A cancelled MSHR makes no further walk, waits at
+most for the result of the walk it already has, and forwards to each waiter
+once, so it is busy for no longer than ``M_s``. Dead answers take the return
+port as hits do, and a forward that loses the port to one keeps lookups out
+of S0 in the next cycle as before. Dead parked misses can only leave earlier.
+A dead head leaves within ``REPLAY_LIMIT + 6`` cycles, which
+``pst_l2_cancel_sva`` checks.
+
 The filter check in S1 uses the filter slots as they are in S1. At S2 a
 covered entry counts only for a filter that was active in S1 and still is,
 and a lookup misses in every way when a filter was installed while it was in
@@ -403,6 +412,85 @@ A marked MSHR no longer counts as a writer for the no-fill rule of
 `Misses`_, except for a page that it wrote before it was marked, which
 counts until its settle window ends. This keeps two ways from holding one
 tag while a new MSHR of the same tag may write. Hits are unchanged.
+
+Cancellation
+~~~~~~~~~~~~
+
+A core flush orphans L1 miss-queue entries, and the slice stops the work that
+only orphaned entries wait for. The slice registers ``l1_orphan`` on arrival
+(``l2_orphan_q``), and a request is dead while the registered bit of its
+source TLB and miss-queue ID is high. A dead request still gets exactly one
+return, which is ``STATUS_CANCELLED`` with every other ``RREC`` field zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``l1_orphan``
+     - ``2 * NUM_CORES * MQ_ENTRIES``, input
+     - Bit ``t * MQ_ENTRIES + e`` is high while entry ``e`` of TLB ``t`` is
+       orphaned and its request unanswered
+   * - ``wcancel``
+     - ``MSHR_SLOTS``, output
+     - Registered. Bit ``m`` is high while MSHR ``m`` cancels its accepted
+       walk, from the cycle after the cancel until the cycle in which the
+       MSHR frees. Bits at or above ``NUM_MSHRS`` are low.
+
+A lookup is dead at S2 when its bit is high in S2 or was high in S1, or when
+it entered S0 as a dead replay. S2 then answers it on the return credit that
+it reserved in S0, whether it hits or misses, and it takes no waiter, no MSHR
+and no park slot. Its hit does not move the PLRU tree, and a way that fails
+its permission check is not cleared, because no walk follows. Corrupt
+entries and tags hidden by a filter are cleared and counted as for any read.
+The notice is raised in the lookup's S2 cycle, as for a hit.
+
+A dead head of the park queue replays without a free MSHR and without a free
+waiter, only needing S0 and a return credit, so it leaves at S2. The head's
+orphan bit is registered (``rp_head_dead_q``) and the flag is dropped in the
+cycle of a pop, so it never names the next head. Entries behind a live head
+wait for it, in order.
+
+Every MSHR waiter reads its own bit. A dead waiter is eligible for any
+result, whatever its access type and privilege, and its forward is replaced
+by ``STATUS_CANCELLED``. An MSHR therefore never walks again for a dead
+waiter. An MSHR whose waiters are all dead cancels in that cycle
+(``ms_cancel_now``), unless a miss merges into it in the same cycle, in which
+case the merge wins and the decision is made again in the next cycle. From the
+next cycle the MSHR is closed to merges and fill-window joins, is no writer
+for the no-fill rule, forwards ``STATUS_CANCELLED`` to every waiter and holds
+no array write. What else it does depends on its state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State in the cancel cycle
+     - Action
+   * - Walk request not taken
+     - The request is withdrawn. ``wreq_valid`` falls in the next cycle,
+       the MSHR takes a ``STATUS_CANCELLED`` record and forwards it.
+   * - Walk request taken in the cancel cycle, or walking
+     - ``wcancel[m]`` rises in the next cycle. The MSHR waits for the
+       walker's one result, whatever it is, never walks again and never
+       writes it.
+   * - Walk result taken in the cancel cycle
+     - The result is forwarded as ``STATUS_CANCELLED`` and not written.
+       ``wcancel[m]`` stays low.
+   * - Holding a result
+     - A pending array write is dropped. A write granted in the cancel
+       cycle itself still takes place.
+
+A withdrawn walk request is the one case in which ``wreq_valid`` falls
+without ``wreq_ready``. The walk request register also does not load an MSHR
+that cancels in the same cycle. With the L1's register and the slice's input
+register, ``wcancel`` rises in cycle 3 after the flush.
+
+A miss of the same key that reaches S3 after the cancel cycle does not meet
+the cancelled MSHR. It takes an MSHR of its own, which may write, and it is
+answered with the result of its own walk. When the cancelled MSHR wrote the
+page before the cancel, the miss parks until the settle window ends and then
+hits the written entry, as with a marked MSHR.
 
 Parity and scrub
 ~~~~~~~~~~~~~~~~
@@ -542,6 +630,45 @@ context marks it while it is parked or held in an MSHR.
      - ``pst_l2_mshr_sva``
      - A merge of a marked miss, or a merge into a marked MSHR
 
+Cancellation has its own checker, ``pst_l2_cancel_sva`` in
+``dv/sva/pst_l2_cancel_sva.sv``. It is bound to ``pst_l2slice``, reads the
+slice's ports and a few MSHR registers, registers ``l1_orphan`` itself, and
+is bound in the slice testbenches. It can be bound in the top-level testbench
+as well, whose file list does not include it yet. Its dead-head bound counts
+the replay of the head that may be in flight (3 cycles), one replay wait
+(``REPLAY_LIMIT``, 16 cycles, as in the other slice checkers) and S0 to S2
+(3 cycles), and two cycles more for every broadcast cycle while the head
+waits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Assertion
+     - Fails on
+   * - ``a_cancel_req_free``, ``a_cancel_ret_open``
+     - A request accepted while its ID is open, or a return, CANCELLED
+       included, to an ID with no open request
+   * - ``a_cancel_only_dead``
+     - A CANCELLED return to a request whose registered orphan bit is clear
+   * - ``a_cancel_dead_answer``
+     - A notice for a dead request followed by anything but CANCELLED
+   * - ``a_cancel_s2``
+     - A dead lookup in S2 that does not raise its own notice
+   * - ``a_cancel_env_fresh``, ``a_cancel_env_fall``
+     - A request that arrives with its orphan bit set, or a bit that falls
+       while its request is open (checks of the environment)
+   * - ``a_wcancel_no_wreq``, ``a_wcancel_rise``, ``a_wcancel_fall``,
+       ``a_wcancel_free``, ``a_wcancel_slots``
+     - ``wcancel[m]`` beside a walk request of ``m``, rising without an
+       accepted walk of a cancelled MSHR, falling or high while ``m`` is
+       busy or free respectively, or a bit at or above ``NUM_MSHRS``
+   * - ``a_cancel_no_live``, ``a_cancel_no_merge``, ``a_cancel_no_write``
+     - A live waiter in a cancelled MSHR, a merge into one, or an array
+       write from one
+   * - ``a_cancel_head_bound``
+     - A dead park head that waits past its bound
+
 .. list-table::
    :header-rows: 1
 
@@ -618,6 +745,45 @@ context marks it while it is parked or held in an MSHR.
        request is answered, a marked request's result is neither written
        nor joined, a miss crossed by a broadcast never merges into an
        unmarked MSHR, and a marked page is loaded again
+   * - ``l2slice_cancel_s2``
+     - A dead lookup that hits and one that misses, with the bit rising from
+       the arrival to the S3 cycle: CANCELLED at S2 three cycles after
+       ``sreq_valid`` while the bit is seen by S2, no walk and no PLRU change,
+       and the page loaded as usual afterwards
+   * - ``l2slice_cancel_waiter``
+     - A dead waiter between two live ones (one walk, the live ones share
+       its result), a dead load merged with a store that faults (no second
+       walk), and a dead store merged with a live load (the load is walked
+       for)
+   * - ``l2slice_cancel_withdraw``
+     - An all-dead MSHR whose walk request waits, with ``wreq_ready`` rising
+       from two cycles before to two cycles after the cancel cycle or never:
+       the request is withdrawn in the cycle after the cancel or taken and
+       cancelled with ``wcancel``, and the request is answered CANCELLED
+   * - ``l2slice_cancel_walk``
+     - An all-dead MSHR whose walk is outstanding, answered with a
+       translation, a fault, an error and CANCELLED: ``wcancel`` within
+       three cycles of the bit, low after the MSHR frees, CANCELLED to the
+       waiter, nothing written, and the next load walks again
+   * - ``l2slice_cancel_park``
+     - A full park queue behind eight busy MSHRs: a dead head leaves, a dead
+       entry behind a live head waits, and both leave once the head dies,
+       before any MSHR frees
+   * - ``l2slice_cancel_offset``
+     - The bit reaching the slice from six cycles before to four after the
+       cycle in which the MSHR takes its walk result (offsets -2 to 3 must be
+       reached): one answer each, CANCELLED exactly when the bit was seen at
+       the notice, and no write after a cancel in or before the result
+       cycle
+   * - ``l2slice_cancel_refetch``
+     - A live miss of the page of a cancelled MSHR reaching S3 from one
+       cycle before to ten cycles after the cancel cycle: it is answered with
+       a translation, and from the cycle after the cancel on by a walk of its
+       own
+   * - ``l2slice_cancel_random``
+     - The random test with orphan bits raised on random open requests,
+       late ones included, and a walker that answers a cancelled walk with
+       CANCELLED or with its result
    * - ``l2sys_random``, ``l2sys_light``, ``l2sys_layout_random``
      - The crossbar and every slice together with a behavioural walker,
        exactly one correct fill per miss, L2-hit fill latency
@@ -663,6 +829,11 @@ context marks it while it is parked or held in an MSHR.
        all eight MSHRs busy in 85% of cycles and walks of up to 304 cycles
      - 241 and 858 cycles, within the bounds computed from that walk time
      - ``l2slice_starve``
+   * - Longest wait of a dead park head, with a full park queue behind
+       eight busy MSHRs, and under random traffic with orphan bits (bound
+       22 cycles in ``pst_l2_cancel_sva``)
+     - 4 and 5 cycles
+     - ``l2slice_cancel_park``, ``l2slice_cancel_random``
    * - Walk result to fill without contention, and with a broadcast of
        another context holding the fill back
      - 2 and 4 cycles, with every second miss in between joined
@@ -703,39 +874,42 @@ the MSHRs store and return the other bits without deciding on them.
      - Processor time
    * - ``own``
      - One open MSHR per key, no waiter on a free MSHR and one walk at a
-       time per MSHR
+       time per MSHR, and the walk cancel rules (see below)
      - abc pdr, unbounded
-     - 6 s
-     - 4 s
+     - 9 s
+     - 3 s
    * - ``once``
-     - Every request is answered once and is held in exactly one place until
-       then, and a parked request is kept whole
+     - Every request is answered once, by a result or by
+       ``STATUS_CANCELLED``, and is held in exactly one place until then,
+       a parked request is kept whole, and a forward is ``STATUS_CANCELLED``
+       exactly when the request is dead
      - k-induction, depth 12
-     - 14 s
-     - 15 s
+     - 7 s
+     - 4 s
    * - ``page``
-     - A waiter gets only its own page's result, and a fault reaches only the
-       waiters of the walk's access type and privilege
+     - A waiter gets only its own page's result or ``STATUS_CANCELLED``,
+       and a fault reaches only the waiters of the walk's access type and
+       privilege
      - k-induction, depth 6
-     - 8 s
-     - 8 s
+     - 7 s
+     - 3 s
    * - ``bound``
      - The MSHR answer bound below
      - k-induction, depth 5, with abc pdr beside it
-     - 39 s
-     - 31 s
+     - 23 s
+     - 14 s
    * - ``bound_cover``
      - The longest walk phase, a second walk, a fault held for 6 cycles and
        a translation held for 11 cycles are reached under the assumptions of
        ``bound``
      - cover, depth 23
-     - 44 s
-     - 39 s
+     - 23 s
+     - 10 s
    * - ``cover``
      - A fault forwarded to the tracked request, and a replay that hits
      - cover, depth 20
-     - 10 s
-     - 8 s
+     - 11 s
+     - 5 s
 
 The ``bound`` task proves the MSHR life ``M`` of the specification's Answer
 time section for the harness's own walker and return port. The walker takes a
@@ -809,18 +983,42 @@ induction:
   other eligible waiter became eligible at least 3 cycles after it. No two
   waiters share an S3 cycle.
 
+The harness also drives the MSHRs' orphan bits (``NUM_CORES`` 1, so 16
+bits) and models the slice's dead answer at S2 and its dead replay, which
+needs no free waiter. The bits of other requests are free, except that a bit does not fall while a
+waiter of its ID is held. The
+bit of the tracked request rises only while the request is open (or in the
+cycle in which it enters S0), stays high until its answer, and has fallen
+before the next request of its ID enters. The walker may return
+``STATUS_CANCELLED`` only while the MSHR's ``wcancel`` bit is high. Under
+these assumptions ``once`` proves that the tracked request is answered once,
+held in one place until then, and answered ``STATUS_CANCELLED`` exactly when
+its bit is high, with the invariant that a cancelled MSHR is valid and holds
+the tracked request only while it is dead. ``page`` excludes
+``STATUS_CANCELLED`` answers from its page and fault rules. ``own`` adds that
+``wcancel[m]`` is high only for a valid cancelled MSHR, never beside a walk
+request of ``m`` and, while ``m`` walks, only for a walk the walker has taken,
+and that no merge goes into and no array write comes from a cancelled MSHR.
+The ``bound`` task ties the orphan bits low, as it ties the other inputs that
+the bound does not read, and asserts that no cancel state is set, so the MSHR
+life with cancellation is not proved. The script maps the waiter arrays to
+flops (``memory_map``), because a collected memory cell would join the
+forward pick's read with the orphan reads of every waiter into a false
+loop.
+
 This covers only the MSHRs' part of the answer time. The park wait and the
 slice's answer bound, which build on ``M``, are checked in simulation by
 ``pst_l2slice_sva`` and ``pst_l2_mshr_sva``.
 
 Run one task with ``sby -f pst_mshr.sby bound`` (or any other task) in
 ``formal/mshr``. ``make formal`` runs the tasks of the file in parallel. The
-times above were reported by SymbiYosys for the file run as ``make formal``
-runs it, but one task at a time with two processes
-(``sby -j 2 --sequential``), on a machine shared with other jobs (load
-average about 13 on 8 cores). In the same run conditions, ``bound`` took
-200 s wall and 184 s of processor time when it was proved by
-abc pdr alone.
+times above were measured with ``/usr/bin/time`` around
+``sby -f pst_mshr.sby <task>``, one task at a time, on a machine shared with
+other jobs (load average about 10 on 8 cores), and count the SymbiYosys
+process and the solvers that it waited for. ``make formal`` has not been run
+on this version. An earlier harness without the orphan bits took 200 s wall
+and 184 s of processor time for ``bound`` when it was proved by abc pdr
+alone.
 
 The base case of ``bound`` covers 5 cycles after reset, which ends before
 an MSHR can first be released. For this reason abc pdr runs beside the

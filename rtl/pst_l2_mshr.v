@@ -34,12 +34,16 @@ module pst_l2_mshr (
     free_waiters,
     free_replays,
     park_wait,
-    old_fill
+    old_fill,
+    orphan,
+    replay_dead,
+    wcancel
 );
 
   parameter NUM_MSHRS = 8;
   parameter NUM_WAITERS = 16;
   parameter NUM_REPLAYS = 4;
+  parameter NUM_CORES = 8;
 
   `include "pst_defs.vh"
   // The shared coverage functions leave some descriptor fields unused
@@ -55,12 +59,17 @@ module pst_l2_mshr (
   localparam RP_CNT_W = $clog2(NUM_REPLAYS + 1);
   localparam MS_CNT_W = $clog2(NUM_MSHRS + 1);
   localparam [RP_W-1:0] LAST_RP = NUM_REPLAYS[RP_W-1:0] - 1'b1;
+  localparam ORPHAN_W = 2 * NUM_CORES * MQ_ENTRIES;
+  localparam NUM_IDS = 1 << (TLB_ID_W + MQ_ID_W);
 
   // MSHR states
   localparam MST_W = 2;
   localparam [MST_W-1:0] MST_REQ = 2'd0;
   localparam [MST_W-1:0] MST_WAIT = 2'd1;
   localparam [MST_W-1:0] MST_RESP = 2'd2;
+
+  // Answer of a dead waiter
+  localparam [RREC_W-1:0] CANCEL_REC = {{(RREC_W - STATUS_W) {1'b0}}, STATUS_CANCELLED};
 
   input clk;
   input rst_n;
@@ -104,6 +113,10 @@ module pst_l2_mshr (
   output park_wait;
   output old_fill;
 
+  input [ORPHAN_W-1:0] orphan;
+  output replay_dead;
+  output [NUM_MSHRS-1:0] wcancel;
+
   // MSHR entries
   reg [NUM_MSHRS-1:0] ms_valid_q;
   reg [MST_W-1:0] ms_state_q[0:NUM_MSHRS-1];
@@ -117,6 +130,8 @@ module pst_l2_mshr (
   reg [NUM_MSHRS-1:0] ms_open_q;
   reg [NUM_MSHRS-1:0] ms_nofill_q;
   reg [NUM_MSHRS-1:0] ms_mark_q;
+  reg [NUM_MSHRS-1:0] ms_cancel_q;
+  reg [NUM_MSHRS-1:0] ms_wcancel_q;
   reg [1:0] ms_settle_q[0:NUM_MSHRS-1];
 
   // Waiting requesters
@@ -151,8 +166,27 @@ module pst_l2_mshr (
   wire [TLB_ID_W-1:0] s3_src = s3_req[SREQ_SRC_LSB+:TLB_ID_W];
   wire s3_mark = s3_mreq[MREQ_MARK_LSB];
 
+  // Widen the orphan bits to every source and miss-queue ID
+  reg [NUM_IDS-1:0] orphan_all;
+
+  always @* begin : b_orphan_all
+    orphan_all = {NUM_IDS{1'b0}};
+    orphan_all[ORPHAN_W-1:0] = orphan;
+  end
+
+  // Find the dead waiters
+  reg [NUM_WAITERS-1:0] wt_dead;
+
+  always @* begin : b_wt_dead
+    integer w;
+
+    for (w = 0; w < NUM_WAITERS; w = w + 1) begin
+      wt_dead[w] = wt_valid_q[w] && orphan_all[{wt_dest_q[w], wt_mqid_q[w]}];
+    end
+  end
+
   // Compare the descriptor with every MSHR and park entry
-  reg [NUM_MSHRS-1:0] ms_mark_hit;
+  reg [  NUM_MSHRS-1:0] ms_mark_hit;
   reg [NUM_REPLAYS-1:0] rp_mark_hit;
 
   always @* begin : b_mark_hit
@@ -192,12 +226,12 @@ module pst_l2_mshr (
 
     for (m = 0; m < NUM_MSHRS; m = m + 1) begin
       ms_window[m] = ms_fill_q[m] || (ms_settle_q[m] != 2'd0);
-      ms_join_ok[m] = ms_window[m] && !bc_valid &&
+      ms_join_ok[m] = ms_window[m] && !bc_valid && !ms_cancel_q[m] &&
           ms_rec_q[m][RREC_EPOCH_LSB+:EPOCH_W] == slice_epoch;
       // A marked entry writes nothing more, but a page that it wrote before
       // the mark counts until its window ends
       ms_writer[m] = ms_valid_q[m] && !ms_nofill_q[m] && (ms_settle_q[m] != 2'd0 ||
-          (!ms_mark_q[m] && !(ms_state_q[m] == MST_RESP && !ms_window[m] &&
+          (!ms_mark_q[m] && !ms_cancel_q[m] && !(ms_state_q[m] == MST_RESP && !ms_window[m] &&
                               ms_rec_q[m][RREC_STATUS_LSB+:STATUS_W] == STATUS_OK)));
     end
   end
@@ -275,6 +309,7 @@ module pst_l2_mshr (
   reg [NUM_WAITERS-1:0] wt_elig;
   reg [NUM_MSHRS-1:0] ms_has_elig;
   reg [NUM_MSHRS-1:0] ms_has_any;
+  reg [NUM_MSHRS-1:0] ms_has_live;
   reg [WT_W-1:0] ms_first_wt[0:NUM_MSHRS-1];
   reg wt_rec_ok;
 
@@ -284,17 +319,33 @@ module pst_l2_mshr (
 
     ms_has_elig = {NUM_MSHRS{1'b0}};
     ms_has_any  = {NUM_MSHRS{1'b0}};
+    ms_has_live = {NUM_MSHRS{1'b0}};
     for (m = 0; m < NUM_MSHRS; m = m + 1) ms_first_wt[m] = {WT_W{1'b0}};
     for (w = NUM_WAITERS - 1; w >= 0; w = w - 1) begin
       wt_rec_ok = (ms_rec_q[wt_mshr_q[w]][RREC_STATUS_LSB+:STATUS_W] == STATUS_OK);
+      // A dead waiter and every waiter of a cancelled entry take any result
       wt_elig[w] = wt_valid_q[w] && (ms_state_q[wt_mshr_q[w]] == MST_RESP) &&
-          (wt_rec_ok || (wt_acc_q[w] == ms_acc_q[wt_mshr_q[w]] &&
-                         wt_user_q[w] == ms_user_q[wt_mshr_q[w]]));
+          (wt_rec_ok || wt_dead[w] || ms_cancel_q[wt_mshr_q[w]] ||
+           (wt_acc_q[w] == ms_acc_q[wt_mshr_q[w]] && wt_user_q[w] == ms_user_q[wt_mshr_q[w]]));
       if (wt_valid_q[w]) begin
         ms_has_any[wt_mshr_q[w]]  = 1'b1;
         ms_first_wt[wt_mshr_q[w]] = w[WT_W-1:0];
       end
+      if (wt_valid_q[w] && !wt_dead[w]) ms_has_live[wt_mshr_q[w]] = 1'b1;
       if (wt_elig[w]) ms_has_elig[wt_mshr_q[w]] = 1'b1;
+    end
+  end
+
+  // Cancel an entry whose waiters are all dead. A live miss that merges in
+  // the same cycle wins, and the entry is closed to merges from the next one.
+  reg [NUM_MSHRS-1:0] ms_cancel_now;
+
+  always @* begin : b_cancel
+    integer m;
+
+    for (m = 0; m < NUM_MSHRS; m = m + 1) begin
+      ms_cancel_now[m] = ms_valid_q[m] && !ms_cancel_q[m] && ms_has_any[m] && !ms_has_live[m] &&
+          !(s3_merge && ms_match_idx == m[MS_W-1:0]);
     end
   end
 
@@ -427,7 +478,7 @@ module pst_l2_mshr (
       fl_valid_q <= 1'b0;
       fl_idx_q   <= {MS_W{1'b0}};
     end else begin
-      fl_valid_q <= fl_any && fl_accept && !fill_grant && !bc_valid;
+      fl_valid_q <= fl_any && fl_accept && !fill_grant && !bc_valid && !ms_cancel_now[fl_idx];
       fl_idx_q   <= fl_idx;
     end
   end
@@ -445,19 +496,25 @@ module pst_l2_mshr (
     end
   end
 
+  // The register does not take an entry that cancels in this cycle
+  wire wq_load = !wq_busy_q && wq_any && !ms_cancel_now[wq_pick];
+
   pst_rr_arb #(
       .N(NUM_MSHRS)
   ) u_walk_arb (
       .clk(clk),
       .rst_n(rst_n),
       .req(wq_req),
-      .advance(!wq_busy_q && wq_any),
+      .advance(wq_load),
       .advance_idx(wq_pick),
       .any(wq_any),
       .pick(wq_pick)
   );
 
   wire wq_fire = wq_busy_q && wreq_ready;
+
+  // Withdraw a walk request that the walker has not taken
+  wire wq_withdraw = wq_busy_q && !wreq_ready && ms_cancel_now[wq_idx_q];
 
   // Entries whose result is passed on and that can be released or walk again
   reg [NUM_MSHRS-1:0] ms_done;
@@ -475,11 +532,13 @@ module pst_l2_mshr (
     integer m;
 
     if (!rst_n) begin
-      ms_valid_q  <= {NUM_MSHRS{1'b0}};
-      ms_fill_q   <= {NUM_MSHRS{1'b0}};
-      ms_open_q   <= {NUM_MSHRS{1'b0}};
+      ms_valid_q <= {NUM_MSHRS{1'b0}};
+      ms_fill_q <= {NUM_MSHRS{1'b0}};
+      ms_open_q <= {NUM_MSHRS{1'b0}};
       ms_nofill_q <= {NUM_MSHRS{1'b0}};
-      ms_mark_q   <= {NUM_MSHRS{1'b0}};
+      ms_mark_q <= {NUM_MSHRS{1'b0}};
+      ms_cancel_q <= {NUM_MSHRS{1'b0}};
+      ms_wcancel_q <= {NUM_MSHRS{1'b0}};
       for (m = 0; m < NUM_MSHRS; m = m + 1) begin
         ms_state_q[m]  <= MST_REQ;
         ms_settle_q[m] <= 2'd0;
@@ -488,8 +547,8 @@ module pst_l2_mshr (
       wq_idx_q  <= {MS_W{1'b0}};
     end else begin
       // Send one walk request at a time
-      if (wq_fire) wq_busy_q <= 1'b0;
-      else if (!wq_busy_q && wq_any) begin
+      if (wq_fire || wq_withdraw) wq_busy_q <= 1'b0;
+      else if (wq_load) begin
         wq_busy_q <= 1'b1;
         wq_idx_q  <= wq_pick;
       end
@@ -501,12 +560,14 @@ module pst_l2_mshr (
         else if (ms_settle_q[m] != 2'd0) ms_settle_q[m] <= ms_settle_q[m] - 2'd1;
 
         if (s3_alloc && ms_free_idx == m[MS_W-1:0]) begin
-          ms_valid_q[m]  <= 1'b1;
-          ms_state_q[m]  <= MST_REQ;
-          ms_fill_q[m]   <= 1'b0;
-          ms_open_q[m]   <= !s3_mark;
+          ms_valid_q[m] <= 1'b1;
+          ms_state_q[m] <= MST_REQ;
+          ms_fill_q[m] <= 1'b0;
+          ms_open_q[m] <= !s3_mark;
           ms_nofill_q[m] <= ms_tag_any_writer;
-          ms_mark_q[m]   <= s3_mark;
+          ms_mark_q[m] <= s3_mark;
+          ms_cancel_q[m] <= 1'b0;
+          ms_wcancel_q[m] <= 1'b0;
         end else if (ms_valid_q[m]) begin
           case (ms_state_q[m])
             MST_REQ: begin
@@ -517,13 +578,15 @@ module pst_l2_mshr (
                 // Close the entry to merges on an accepted result, so that it
                 // walks at most once per access type and privilege of the
                 // waiters it holds. A stale result walks again still open.
-                if (rsp_ok && !rsp_accept) ms_state_q[m] <= MST_REQ;
+                // A cancelled entry takes any result as its last.
+                if (rsp_ok && !rsp_accept && !ms_cancel_q[m] && !ms_cancel_now[m])
+                  ms_state_q[m] <= MST_REQ;
                 else begin
                   ms_state_q[m] <= MST_RESP;
                   ms_open_q[m]  <= 1'b0;
                 end
                 ms_fill_q[m] <= rsp_ok && rsp_accept && rsp_whole && !ms_nofill_q[m] && !rsp_ao &&
-                    !ms_mark_q[m];
+                    !ms_mark_q[m] && !ms_cancel_q[m] && !ms_cancel_now[m];
               end
             end
             default: begin
@@ -533,7 +596,11 @@ module pst_l2_mshr (
               end
               if (ms_done[m]) begin
                 if (ms_has_any[m]) ms_state_q[m] <= MST_REQ;
-                else if (!(s3_attach && s3_attach_idx == m[MS_W-1:0])) ms_valid_q[m] <= 1'b0;
+                else if (!(s3_attach && s3_attach_idx == m[MS_W-1:0])) begin
+                  ms_valid_q[m]   <= 1'b0;
+                  ms_cancel_q[m]  <= 1'b0;
+                  ms_wcancel_q[m] <= 1'b0;
+                end
               end
             end
           endcase
@@ -544,10 +611,37 @@ module pst_l2_mshr (
             ms_open_q[m] <= 1'b0;
             ms_fill_q[m] <= 1'b0;
           end
+
+          // Cancel the entry. A walk request that the walker has not taken is
+          // withdrawn, and an accepted walk is cancelled at the walker until
+          // its result arrives.
+          if (ms_cancel_now[m]) begin
+            ms_cancel_q[m] <= 1'b1;
+            ms_open_q[m]   <= 1'b0;
+            ms_fill_q[m]   <= 1'b0;
+            if (ms_state_q[m] == MST_REQ && !(wq_fire && wq_idx_q == m[MS_W-1:0])) begin
+              ms_state_q[m] <= MST_RESP;
+            end
+            if ((ms_state_q[m] == MST_REQ && wq_fire && wq_idx_q == m[MS_W-1:0]) ||
+                (ms_state_q[m] == MST_WAIT && !(rsp_take && wrsp_mshr[MS_W-1:0] == m[MS_W-1:0]))) begin
+              ms_wcancel_q[m] <= 1'b1;
+            end
+          end
         end
       end
     end
   end
+
+  wire [NUM_MSHRS-1:0] ms_withdraw;
+
+  genvar g;
+
+  generate
+    for (g = 0; g < NUM_MSHRS; g = g + 1) begin : g_withdraw
+      assign ms_withdraw[g] = ms_cancel_now[g] && ms_state_q[g] == MST_REQ &&
+          !(wq_fire && wq_idx_q == g[MS_W-1:0]);
+    end
+  endgenerate
 
   // MSHR payload, qualified by the valid bits
   always @(posedge clk) begin : b_mshr_payload
@@ -567,6 +661,7 @@ module pst_l2_mshr (
         ms_user_q[m] <= wt_user_q[ms_first_wt[m]];
       end
       if (rsp_take && wrsp_mshr[MS_W-1:0] == m[MS_W-1:0]) ms_rec_q[m] <= wrsp_rec;
+      else if (ms_withdraw[m]) ms_rec_q[m] <= CANCEL_REC;
     end
   end
 
@@ -664,6 +759,17 @@ module pst_l2_mshr (
     else rp_head_match_q <= rp_any && rp_head_match;
   end
 
+  // Register a dead head. The flag is dropped with the pop, so that it never
+  // names the next head.
+  wire [TLB_ID_W-1:0] rp_head_src = rp_head_req[SREQ_SRC_LSB+:TLB_ID_W];
+  wire [MQ_ID_W-1:0] rp_head_mqid = rp_head_req[SREQ_MREQ_LSB+MREQ_MQID_LSB+:MQ_ID_W];
+  reg rp_head_dead_q;
+
+  always @(posedge clk or negedge rst_n) begin : b_head_dead_reg
+    if (!rst_n) rp_head_dead_q <= 1'b0;
+    else rp_head_dead_q <= rp_any && !rp_pop && orphan_all[{rp_head_src, rp_head_mqid}];
+  end
+
   // Held translations older than the current epoch
   reg ms_old;
 
@@ -672,7 +778,7 @@ module pst_l2_mshr (
 
     ms_old = 1'b0;
     for (m = 0; m < NUM_MSHRS; m = m + 1) begin
-      if (ms_valid_q[m] && ms_state_q[m] == MST_RESP &&
+      if (ms_valid_q[m] && ms_state_q[m] == MST_RESP && !ms_cancel_q[m] &&
           ms_rec_q[m][RREC_STATUS_LSB+:STATUS_W] == STATUS_OK &&
           ms_rec_q[m][RREC_EPOCH_LSB+:EPOCH_W] != slice_epoch) begin
         ms_old = 1'b1;
@@ -699,9 +805,12 @@ module pst_l2_mshr (
   assign fwd_valid = fwd_valid_q;
   assign fwd_dest = fwd_dest_q;
   assign fwd_mqid = fwd_mqid_q;
-  assign fwd_rec = ms_rec_q[wt_mshr_q[fwd_idx_q]] |
+  assign fwd_rec = (orphan_all[{fwd_dest_q, fwd_mqid_q}] || ms_cancel_q[wt_mshr_q[fwd_idx_q]]) ?
+      CANCEL_REC : ms_rec_q[wt_mshr_q[fwd_idx_q]] |
       ({{(RREC_W - 1) {1'b0}}, ms_mark_q[wt_mshr_q[fwd_idx_q]]} << RREC_AO_LSB);
-  assign replay_valid = rp_any && !rp_busy_q && (ms_free_any || rp_head_match_q);
+  assign replay_valid = rp_any && !rp_busy_q && (ms_free_any || rp_head_match_q || rp_head_dead_q);
+  assign replay_dead = rp_head_dead_q;
+  assign wcancel = ms_wcancel_q;
   assign replay_req = rp_head_req |
       ({{(SREQ_W - 1) {1'b0}}, rp_head_mark} << (SREQ_MREQ_LSB + MREQ_MARK_LSB));
   assign free_waiters = wt_free_cnt_q;

@@ -33,7 +33,9 @@ module pst_l2slice (
     csr_scrub_interval,
     ras_valid,
     ras_event,
-    ras_count
+    ras_count,
+    l1_orphan,
+    wcancel
 );
 
   parameter NUM_CORES = 8;
@@ -59,6 +61,8 @@ module pst_l2slice (
   localparam CRED_W = $clog2(XBAR_RET_CREDITS + 1);
   localparam WT_CNT_W = $clog2(NUM_WAITERS + 1);
   localparam RP_CNT_W = $clog2(NUM_REPLAYS + 1);
+  localparam ORPHAN_W = 2 * NUM_CORES * MQ_ENTRIES;
+  localparam NUM_IDS = 1 << (TLB_ID_W + MQ_ID_W);
 
   // Entry word fields
   localparam ENT_MODE_LSB = 0;
@@ -115,6 +119,9 @@ module pst_l2slice (
   output [RASE_W-1:0] ras_event;
   output [RAS_NUM_W-1:0] ras_count;
 
+  input [ORPHAN_W-1:0] l1_orphan;
+  output [MSHR_SLOTS-1:0] wcancel;
+
   // Size of a way
   function automatic [SIZE_W-1:0] way_size;
     input [WAY_W-1:0] way;
@@ -160,6 +167,7 @@ module pst_l2slice (
   localparam [KIND_W-1:0] KIND_SWEEP = 2'd2;
 
   reg l2_read_s1;
+  reg l2_dead_s1;
   reg [KIND_W-1:0] l2_kind_s1;
   reg l2_replay_s1;
   reg [SREQ_W-1:0] l2_req_s1;
@@ -170,6 +178,7 @@ module pst_l2slice (
   reg [SET_W-1:0] l2_addr_s1[0:NUM_WAYS-1];
 
   reg l2_read_s2;
+  reg l2_dead_q_s2;
   reg [KIND_W-1:0] l2_kind_s2;
   reg l2_replay_s2;
   reg [SREQ_W-1:0] l2_req_s2;
@@ -181,6 +190,7 @@ module pst_l2slice (
 
   reg l2_lk_s3;
   reg l2_hit_s3;
+  reg l2_dead_s3;
   reg l2_replay_s3;
   reg [SREQ_W-1:0] l2_req_s3;
   reg l2_ret_s3;
@@ -225,15 +235,46 @@ module pst_l2slice (
   wire [RP_CNT_W-1:0] ms_free_replays;
   wire ms_park_wait;
   wire ms_old_fill;
+  wire ms_replay_dead;
+  wire [NUM_MSHRS-1:0] ms_wcancel;
 
-  // Count lookups in flight for the resource checks
+  // Register the orphan bits on arrival
+  reg [ORPHAN_W-1:0] l2_orphan_q;
+  reg [NUM_IDS-1:0] l2_orphan_all;
+
+  always @(posedge clk or negedge rst_n) begin : b_orphan
+    if (!rst_n) l2_orphan_q <= {ORPHAN_W{1'b0}};
+    else l2_orphan_q <= l1_orphan;
+  end
+
+  always @* begin : b_orphan_all
+    l2_orphan_all = {NUM_IDS{1'b0}};
+    l2_orphan_all[ORPHAN_W-1:0] = l2_orphan_q;
+  end
+
+  // Orphan bit of a request's source and miss-queue ID
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic req_orphan;
+    input [NUM_IDS-1:0] bits;
+    input [SREQ_W-1:0] req;
+    begin
+      req_orphan = bits[{req[SREQ_SRC_LSB+:TLB_ID_W], req[SREQ_MREQ_LSB+MREQ_MQID_LSB+:MQ_ID_W]}];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Count lookups in flight for the resource checks. A lookup known to be
+  // dead needs no waiter, because S2 answers it.
   wire l2_lk_s1 = l2_read_s1 && (l2_kind_s1 == KIND_LOOKUP);
   wire l2_lk_s2 = l2_read_s2 && (l2_kind_s2 == KIND_LOOKUP);
   wire l2_new_s1 = l2_lk_s1 && !l2_replay_s1;
   wire l2_new_s2 = l2_lk_s2 && !l2_replay_s2;
   wire l2_new_s3 = l2_lk_s3 && !l2_replay_s3;
+  wire l2_live_s1 = l2_lk_s1 && !l2_dead_s1;
+  wire l2_live_s2 = l2_lk_s2 && !l2_dead_q_s2;
+  wire l2_live_s3 = l2_lk_s3 && !l2_dead_s3;
 
-  wire [2:0] l2_lk_inflight = {2'd0, l2_lk_s1} + {2'd0, l2_lk_s2} + {2'd0, l2_lk_s3};
+  wire [2:0] l2_lk_inflight = {2'd0, l2_live_s1} + {2'd0, l2_live_s2} + {2'd0, l2_live_s3};
   wire [2:0] l2_new_inflight = {2'd0, l2_new_s1} + {2'd0, l2_new_s2} + {2'd0, l2_new_s3};
   wire [CRED_W:0] l2_cred_avail = {1'b0, l2_ret_cred_q} - {{CRED_W{1'b0}}, l2_lk_s1}
       - {{CRED_W{1'b0}}, l2_lk_s2};
@@ -254,6 +295,9 @@ module pst_l2slice (
   reg l2_fwd_denied_q;
   wire l2_lk_ok = l2_cred_ok && l2_waiter_ok && !l2_fwd_denied_q;
 
+  // A dead head of the park queue replays without an MSHR or a waiter
+  wire l2_dead_ok = ms_replay_dead && l2_cred_ok && !l2_fwd_denied_q;
+
   // Arbitrate S0
   wire l2_inq_valid = (l2_inq_count_q != {INQ_CNT_W{1'b0}});
   wire l2_sweep_rsv_s0 = inv_sweep_reserve;
@@ -265,7 +309,7 @@ module pst_l2slice (
   // the input port in front of every way's address mux.
   wire l2_fill_s0 = l2_fill_slot_s0 && !sdn_bc_valid;
   wire l2_busy_s0 = l2_sweep_rsv_s0 || l2_probe_s0 || l2_fill_slot_s0;
-  wire l2_replay_s0 = !l2_busy_s0 && ms_replay_valid && l2_lk_ok;
+  wire l2_replay_s0 = !l2_busy_s0 && ms_replay_valid && (l2_lk_ok || l2_dead_ok);
   wire l2_new_s0 = !l2_busy_s0 && !l2_replay_s0 && l2_inq_valid && l2_lk_ok && l2_replay_ok &&
       l2_new_waiter_ok;
   wire l2_sweep_s0 = l2_sweep_rsv_s0 || (!l2_busy_s0 && !l2_replay_s0 && !l2_new_s0 && inv_sweep_pending);
@@ -415,11 +459,15 @@ module pst_l2slice (
   // S0 to S1
   always @(posedge clk or negedge rst_n) begin : b_pipe_ctrl
     if (!rst_n) begin
-      l2_read_s1 <= 1'b0;
-      l2_read_s2 <= 1'b0;
+      l2_read_s1   <= 1'b0;
+      l2_read_s2   <= 1'b0;
+      l2_dead_s1   <= 1'b0;
+      l2_dead_q_s2 <= 1'b0;
     end else begin
-      l2_read_s1 <= l2_read_s0;
-      l2_read_s2 <= l2_read_s1;
+      l2_read_s1   <= l2_read_s0;
+      l2_read_s2   <= l2_read_s1;
+      l2_dead_s1   <= l2_replay_s0 && ms_replay_dead;
+      l2_dead_q_s2 <= l2_lk_s1 && (l2_dead_s1 || req_orphan(l2_orphan_all, l2_req_s1));
     end
   end
 
@@ -586,9 +634,14 @@ module pst_l2slice (
     l2_hit_ent_s2 = l2_data_s2[l2_hit_way_s2];
   end
 
+  // Answer a dead lookup at once, hit or miss. Its hit neither moves the
+  // PLRU tree nor clears a way that fails the permission check, because no
+  // walk follows it.
+  wire l2_dead_s2 = l2_lookup_s2 && (l2_dead_q_s2 || req_orphan(l2_orphan_all, l2_req_s2));
   wire l2_hit_any_s2 = l2_lookup_s2 && (|l2_match_s2);
-  wire l2_hit_s2 = l2_hit_any_s2 && l2_perm_ok_s2;
-  wire l2_perm_fail_s2 = l2_hit_any_s2 && !l2_perm_ok_s2;
+  wire l2_hit_s2 = l2_hit_any_s2 && l2_perm_ok_s2 && !l2_dead_s2;
+  wire l2_perm_fail_s2 = l2_hit_any_s2 && !l2_perm_ok_s2 && !l2_dead_s2;
+  wire l2_answer_s2 = l2_hit_s2 || l2_dead_s2;
 
   // Clear covered, failing and corrupt entries. A lookup also clears a tag
   // hit that a filter hid from it, because the walk that follows would
@@ -630,6 +683,10 @@ module pst_l2slice (
     l2_hit_rec_s2[RREC_MT_LSB+:MT_W] = l2_hit_ent_s2[ENT_MT_LSB+:MT_W];
     l2_hit_rec_s2[RREC_DIRTY_LSB] = l2_hit_ent_s2[ENT_DIRTY_LSB];
     l2_hit_rec_s2[RREC_EPOCH_LSB+:EPOCH_W] = l2_epoch_s2;
+    if (l2_dead_s2) begin
+      l2_hit_rec_s2 = {RREC_W{1'b0}};
+      l2_hit_rec_s2[RREC_STATUS_LSB+:STATUS_W] = STATUS_CANCELLED;
+    end
   end
 
   // First corrupt entry for the error log
@@ -657,19 +714,21 @@ module pst_l2slice (
   end
 
   // Share the return port between hits and forwarded walk results
-  wire l2_fwd_fire = ms_fwd_valid && !l2_hit_s2 && (l2_cred_avail != {(CRED_W + 1) {1'b0}});
-  wire l2_ret_pre = l2_hit_s2 || l2_fwd_fire;
+  wire l2_fwd_fire = ms_fwd_valid && !l2_answer_s2 && (l2_cred_avail != {(CRED_W + 1) {1'b0}});
+  wire l2_ret_pre = l2_answer_s2 || l2_fwd_fire;
 
   // S2 to S3
   always @(posedge clk or negedge rst_n) begin : b_s3_ctrl
     if (!rst_n) begin
       l2_lk_s3 <= 1'b0;
+      l2_dead_s3 <= 1'b0;
       l2_ret_s3 <= 1'b0;
       l2_ras_s3 <= 1'b0;
       l2_fwd_denied_q <= 1'b0;
       l2_ret_cred_q <= XBAR_RET_CREDITS[CRED_W-1:0];
     end else begin
       l2_lk_s3 <= l2_lookup_s2;
+      l2_dead_s3 <= l2_dead_s2;
       l2_ret_s3 <= l2_ret_pre;
       l2_ras_s3 <= |l2_err_s2;
       l2_fwd_denied_q <= ms_fwd_valid && !l2_fwd_fire;
@@ -679,13 +738,13 @@ module pst_l2slice (
   end
 
   always @(posedge clk) begin : b_s3_payload
-    l2_hit_s3 <= l2_hit_s2;
+    l2_hit_s3 <= l2_answer_s2;
     l2_replay_s3 <= l2_replay_s2;
     l2_req_s3 <= l2_req_s2 | l2_bc_mark;
     if (l2_ret_pre) begin
-      l2_ret_dest_s3 <= l2_hit_s2 ? l2_req_s2[SREQ_SRC_LSB+:TLB_ID_W] : ms_fwd_dest;
-      l2_ret_mqid_s3 <= l2_hit_s2 ? l2_mreq_s2[MREQ_MQID_LSB+:MQ_ID_W] : ms_fwd_mqid;
-      l2_ret_rec_s3  <= l2_hit_s2 ? l2_hit_rec_s2 : ms_fwd_rec;
+      l2_ret_dest_s3 <= l2_answer_s2 ? l2_req_s2[SREQ_SRC_LSB+:TLB_ID_W] : ms_fwd_dest;
+      l2_ret_mqid_s3 <= l2_answer_s2 ? l2_mreq_s2[MREQ_MQID_LSB+:MQ_ID_W] : ms_fwd_mqid;
+      l2_ret_rec_s3  <= l2_answer_s2 ? l2_hit_rec_s2 : ms_fwd_rec;
     end
     l2_ras_event_s3 <= {RASE_W{1'b0}};
     l2_ras_event_s3[RASE_CLASS_LSB+:RAS_CLASS_W] <= RAS_L2_PARITY;
@@ -810,7 +869,8 @@ module pst_l2slice (
   pst_l2_mshr #(
       .NUM_MSHRS  (NUM_MSHRS),
       .NUM_WAITERS(NUM_WAITERS),
-      .NUM_REPLAYS(NUM_REPLAYS)
+      .NUM_REPLAYS(NUM_REPLAYS),
+      .NUM_CORES  (NUM_CORES)
   ) u_mshr (
       .clk(clk),
       .rst_n(rst_n),
@@ -845,14 +905,17 @@ module pst_l2slice (
       .free_waiters(ms_free_waiters),
       .free_replays(ms_free_replays),
       .park_wait(ms_park_wait),
-      .old_fill(ms_old_fill)
+      .old_fill(ms_old_fill),
+      .orphan(l2_orphan_q),
+      .replay_dead(ms_replay_dead),
+      .wcancel(ms_wcancel)
   );
 
   // Outputs
   assign sreq_credit = l2_sreq_credit_q;
   assign ret_pre_valid = l2_ret_pre;
-  assign ret_pre_dest = l2_hit_s2 ? l2_req_s2[SREQ_SRC_LSB+:TLB_ID_W] : ms_fwd_dest;
-  assign ret_pre_mqid = l2_hit_s2 ? l2_mreq_s2[MREQ_MQID_LSB+:MQ_ID_W] : ms_fwd_mqid;
+  assign ret_pre_dest = l2_answer_s2 ? l2_req_s2[SREQ_SRC_LSB+:TLB_ID_W] : ms_fwd_dest;
+  assign ret_pre_mqid = l2_answer_s2 ? l2_mreq_s2[MREQ_MQID_LSB+:MQ_ID_W] : ms_fwd_mqid;
   assign ret_valid = l2_ret_s3;
   assign ret_dest = l2_ret_dest_s3;
   assign ret_mqid = l2_ret_mqid_s3;
@@ -861,5 +924,13 @@ module pst_l2slice (
   assign ras_valid = l2_ras_s3;
   assign ras_event = l2_ras_event_s3;
   assign ras_count = l2_ras_count_s3;
+
+  generate
+    if (NUM_MSHRS < MSHR_SLOTS) begin : g_wcancel_pad
+      assign wcancel = {{(MSHR_SLOTS - NUM_MSHRS) {1'b0}}, ms_wcancel};
+    end else begin : g_wcancel
+      assign wcancel = ms_wcancel;
+    end
+  endgenerate
 
 endmodule

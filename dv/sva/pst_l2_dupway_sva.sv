@@ -269,7 +269,8 @@ module pst_l2_mark_sva (
       wreq_valid && wreq_ready && ms_mark_now[wreq_idx] |-> wreq[MREQ_MARK_LSB]);
   a_l2_fwd_ao :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fwd_grant && ms_mark_q[fwd_mshr] |-> fwd_rec[RREC_AO_LSB]);
+      fwd_grant && ms_mark_q[fwd_mshr] &&
+      fwd_rec[RREC_STATUS_LSB+:STATUS_W] != STATUS_CANCELLED |-> fwd_rec[RREC_AO_LSB]);
 
 endmodule
 

@@ -167,6 +167,7 @@ module pst_l2_mshr_sva (
     end
 
     fault_mismatch = fwd_grant && fwd_rec[RREC_STATUS_LSB+:STATUS_W] != STATUS_OK &&
+        fwd_rec[RREC_STATUS_LSB+:STATUS_W] != STATUS_CANCELLED &&
         (pst_l2_mshr.wt_acc_q[pst_l2_mshr.fwd_idx_q] !=
          pst_l2_mshr.ms_acc_q[pst_l2_mshr.wt_mshr_q[pst_l2_mshr.fwd_idx_q]] ||
          pst_l2_mshr.wt_user_q[pst_l2_mshr.fwd_idx_q] !=
@@ -215,13 +216,16 @@ module pst_l2_mshr_sva (
   // the answer-only flag of the result or of the MSHR
   localparam [RREC_W-1:0] AO_MASK = {{(RREC_W - 1) {1'b0}}, 1'b1} << RREC_AO_LSB;
 
+  // A CANCELLED answer carries no walk record
+  wire fwd_cancelled = fwd_rec[RREC_STATUS_LSB+:STATUS_W] == STATUS_CANCELLED;
+
   a_fwd_own_page :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fwd_grant |-> walk_key_q[fwd_mshr] == key_q[fwd_id] &&
+      fwd_grant && !fwd_cancelled |-> walk_key_q[fwd_mshr] == key_q[fwd_id] &&
       (fwd_rec & ~AO_MASK) == (walk_rec_q[fwd_mshr] & ~AO_MASK));
   a_fwd_ao :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fwd_grant |-> fwd_rec[RREC_AO_LSB] ==
+      fwd_grant && !fwd_cancelled |-> fwd_rec[RREC_AO_LSB] ==
       (walk_rec_q[fwd_mshr][RREC_AO_LSB] || pst_l2_mshr.ms_mark_q[fwd_mshr]));
 
   // A marked MSHR is closed to merges and holds no array write, and a

@@ -15,6 +15,7 @@ module pst_l2slice_sva (
     wreq_valid,
     wreq_ready,
     wreq,
+    wreq_withdraw,
     wrsp_valid,
     wrsp_mshr,
     sdn_bc_valid,
@@ -76,6 +77,7 @@ module pst_l2slice_sva (
   input wreq_valid;
   input wreq_ready;
   input [WREQ_W-1:0] wreq;
+  input wreq_withdraw;
   input wrsp_valid;
   input [MSHR_ID_W-1:0] wrsp_mshr;
   input sdn_bc_valid;
@@ -144,13 +146,14 @@ module pst_l2slice_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       wrsp_valid |-> mshr_valid[wrsp_mshr] && mshr_waiting[wrsp_mshr]);
 
-  // Walk request held until taken. Only its mark can change, from clear to
-  // set, when a descriptor retires its context while it waits.
+  // Walk request held until taken or withdrawn by a cancel. Only its mark
+  // can change, from clear to set, when a descriptor retires its context
+  // while it waits.
   localparam [WREQ_W-1:0] WREQ_MARK = {{(WREQ_W - 1) {1'b0}}, 1'b1} << MREQ_MARK_LSB;
 
   a_wreq_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wreq_valid && !wreq_ready |=> wreq_valid && $stable(
+      wreq_valid && !wreq_ready && !wreq_withdraw |=> wreq_valid && $stable(
       wreq & ~WREQ_MARK
   ) && (wreq[MREQ_MARK_LSB] || !$past(
       wreq[MREQ_MARK_LSB]
@@ -188,7 +191,8 @@ module pst_l2slice_sva (
   a_waiter_count :
   assert property (@(posedge clk) disable iff (!rst_n) free_waiters == $countones(~waiter_valid));
   a_park_room :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_park |-> park_count < NUM_REPLAYS);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_park && !s3_replay |-> park_count < NUM_REPLAYS);
 
   // A replay that entered for a free MSHR always finds one, unless its key's
   // fill window holds it back, and a new miss never takes an MSHR kept for
@@ -213,8 +217,9 @@ module pst_l2slice_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       s3_valid && s3_replay && replay_free_s3 && !s3_key_wait |-> !s3_park);
   a_park_reserves :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s3_alloc && !s3_replay |-> $countones(~mshr_valid) > park_count);
+  assert property (@(posedge clk) disable iff (!rst_n) s3_alloc && !s3_replay |-> $countones(
+      ~mshr_valid
+  ) > park_count);
 
   // Park wait within the bound, ages kept per slot of the queue
   reg [NUM_REPLAYS-1:0] park_used_q;
@@ -322,6 +327,7 @@ bind pst_l2slice pst_l2slice_sva #(
     .wreq_valid(wreq_valid),
     .wreq_ready(wreq_ready),
     .wreq(wreq),
+    .wreq_withdraw(u_mshr.wq_withdraw),
     .wrsp_valid(wrsp_valid),
     .wrsp_mshr(wrsp_mshr),
     .sdn_bc_valid(sdn_bc_valid),

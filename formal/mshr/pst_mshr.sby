@@ -38,6 +38,10 @@ bound: read_slang -I. -DFORMAL_BOUND pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.
 bound_cover: read_slang -I. -DFORMAL_BOUND -DFORMAL_REACH pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
 cover: read_slang -I. -DFORMAL_COVER pst_l2_mshr.v pst_rr_arb.v pst_mshr_formal.sv --top pst_mshr_formal
 prep -top pst_mshr_formal
+# Map the waiter arrays to flops, because a collected memory cell joins the
+# read of the forward pick with the reads of every waiter's orphan bit into
+# a false loop
+memory_map
 async2sync
 flatten
 techmap t:$shiftx

@@ -30,12 +30,14 @@ module pst_mshr_formal (
     fwd_grant,
     trk_src,
     trk_mqid,
-    s0_busy
+    s0_busy,
+    orphan_in
 );
 
   localparam NUM_MSHRS = 2;
   localparam NUM_WAITERS = 2;
   localparam NUM_REPLAYS = 2;
+  localparam NUM_CORES = 1;
 
   `include "pst_defs.vh"
 
@@ -77,6 +79,7 @@ module pst_mshr_formal (
   input [TLB_ID_W-1:0] trk_src;
   input [MQ_ID_W-1:0] trk_mqid;
   input s0_busy;
+  input [2*NUM_CORES*MQ_ENTRIES-1:0] orphan_in;
 
   // Build a request from its free fields and take it apart again
   function automatic [SREQ_W-1:0] make_req;
@@ -138,6 +141,17 @@ module pst_mshr_formal (
   wire [INVD_W-1:0] batch_desc = batch_desc_in & DESC_MASK & {INVD_W{VARY}};
   wire [EPOCH_W-1:0] epoch = slice_epoch & {EPOCH_W{VARY}};
 
+  // Orphan bits as the slice registered them, free but for the environment
+  // rule on the tracked request below
+  wire [2*NUM_CORES*MQ_ENTRIES-1:0] orphan = orphan_in & {(2 * NUM_CORES * MQ_ENTRIES) {VARY}};
+
+  function automatic fields_dead;
+    input [P_W-1:0] fields;
+    begin
+      fields_dead = orphan[{fields[F_SRC], fields[F_MQID+:MQ_ID_W]}];
+    end
+  endfunction
+
   // Vary one bit each of the source and the ID, which is enough to tell the
   // tracked request from others, because the MSHRs only store and return them
   wire [P_W-1:0] new_fields = {
@@ -157,10 +171,13 @@ module pst_mshr_formal (
   reg [3:1] pipe_replay_q;
   reg [P_W-1:0] pipe_fields_q[1:3];
   reg [3:1] pipe_mark_q;
+  reg [3:1] pipe_dead_q;
 
+  // A dead lookup is answered at S2, as the slice answers it
+  wire s2_dead = pipe_valid_q[2] && (pipe_dead_q[2] || fields_dead(pipe_fields_q[2]));
   wire s3_valid = pipe_valid_q[3];
   wire s3_replay = pipe_replay_q[3];
-  wire s3_miss = !s3_hit;
+  wire s3_miss = !s3_hit && !pipe_dead_q[3];
   wire [SREQ_W-1:0] s3_req = make_req(pipe_fields_q[3], pipe_mark_q[3]);
 
   wire wreq_valid;
@@ -180,11 +197,14 @@ module pst_mshr_formal (
   wire [RP_CNT_W-1:0] free_replays;
   wire park_wait;
   wire old_fill;
+  wire replay_dead;
+  wire [NUM_MSHRS-1:0] wcancel;
 
   pst_l2_mshr #(
       .NUM_MSHRS  (NUM_MSHRS),
       .NUM_WAITERS(NUM_WAITERS),
-      .NUM_REPLAYS(NUM_REPLAYS)
+      .NUM_REPLAYS(NUM_REPLAYS),
+      .NUM_CORES  (NUM_CORES)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -219,7 +239,10 @@ module pst_mshr_formal (
       .free_waiters(free_waiters),
       .free_replays(free_replays),
       .park_wait(park_wait),
-      .old_fill(old_fill)
+      .old_fill(old_fill),
+      .orphan(orphan),
+      .replay_dead(replay_dead),
+      .wcancel(wcancel)
   );
 
   // Reset in the first cycle only
@@ -255,7 +278,8 @@ module pst_mshr_formal (
   // Admit lookups to S0 as the slice does: a waiter for every lookup in
   // flight, one more for the parked head when a new lookup enters, and a
   // park slot for every new lookup in flight
-  wire [2:0] lk_inflight = pipe_valid_q[1] + pipe_valid_q[2] + pipe_valid_q[3];
+  wire [3:1] pipe_live = pipe_valid_q & ~pipe_dead_q;
+  wire [2:0] lk_inflight = pipe_live[1] + pipe_live[2] + pipe_live[3];
   wire [2:0] new_inflight = (pipe_valid_q[1] && !pipe_replay_q[1]) +
       (pipe_valid_q[2] && !pipe_replay_q[2]) + (pipe_valid_q[3] && !pipe_replay_q[3]);
   wire new_take = new_s0 && !replay_grant;
@@ -266,7 +290,7 @@ module pst_mshr_formal (
   always @(*) begin
     assume (new_acc != 2'd3);
     if (rst_n) begin
-      assume (!replay_grant || (replay_valid && free_waiters > lk_inflight));
+      assume (!replay_grant || (replay_valid && (free_waiters > lk_inflight || replay_dead)));
       assume (!new_take || free_waiters > lk_inflight + park_wait);
       assume (!new_take || free_replays > new_inflight);
 
@@ -279,9 +303,15 @@ module pst_mshr_formal (
     if (!rst_n) begin
       pipe_valid_q  <= 3'b000;
       pipe_replay_q <= 3'b000;
+      pipe_dead_q   <= 3'b000;
     end else begin
       pipe_valid_q  <= {pipe_valid_q[2:1], replay_grant || new_take};
       pipe_replay_q <= {pipe_replay_q[2:1], replay_grant};
+      pipe_dead_q <= {
+        s2_dead,
+        pipe_valid_q[1] && (pipe_dead_q[1] || fields_dead(pipe_fields_q[1])),
+        replay_grant && replay_dead
+      };
     end
   end
 
@@ -351,7 +381,9 @@ module pst_mshr_formal (
   always @(*) begin
     if (rst_n) begin
       assume (!wrsp_valid || (wrsp_mshr < NUM_MSHRS && walk_pend_q[wrsp_mshr[0]]));
-      assume (wrsp_status != 2'd3 && wrsp_size != 2'd3 && wrsp_gsize != 2'd3);
+      assume (wrsp_size != 2'd3 && wrsp_gsize != 2'd3);
+      // CANCELLED only for a walk whose cancel is raised
+      assume (wrsp_status != STATUS_CANCELLED || wcancel[wrsp_mshr[0]]);
     end
   end
 
@@ -377,6 +409,52 @@ module pst_mshr_formal (
         trk_open_q <= 1'b1;
         trk_key_q  <= new_fields[F_KEY+:2];
         trk_kind_q <= {new_fields[F_USER], new_fields[F_ACC+:ACC_W]};
+      end
+    end
+  end
+
+  // The tracked request's orphan bit rises only while the request is open,
+  // stays high until its answer, and has fallen before the next request of
+  // its ID enters
+  wire trk_dead = orphan[{trk_src[0], trk_mqid}];
+  wire fwd_cancelled = fwd_rec[RREC_STATUS_LSB+:STATUS_W] == STATUS_CANCELLED;
+  reg trk_dead_q;
+  reg trk_post_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_dead_q <= 1'b0;
+      trk_post_q <= 1'b0;
+    end else begin
+      trk_dead_q <= trk_dead;
+      trk_post_q <= trk_hit || trk_fwd || (trk_post_q && trk_dead);
+    end
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      assume (!trk_dead || trk_open_q || trk_enter || trk_post_q);
+      assume (!trk_enter || !trk_post_q);
+      assume (!(trk_open_q && trk_dead_q) || trk_dead);
+    end
+  end
+
+  // Every other bit is free, except that a waiter's bit does not fall while
+  // the waiter is held
+  reg [2*NUM_CORES*MQ_ENTRIES-1:0] orphan_prev_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) orphan_prev_q <= {(2 * NUM_CORES * MQ_ENTRIES) {1'b0}};
+    else orphan_prev_q <= orphan;
+  end
+
+  always @(*) begin : b_waiter_bits
+    integer i;
+
+    if (rst_n) begin
+      for (i = 0; i < NUM_WAITERS; i = i + 1) begin
+        if (u_dut.wt_valid_q[i] && orphan_prev_q[{u_dut.wt_dest_q[i][0], u_dut.wt_mqid_q[i]}])
+          assume (orphan[{u_dut.wt_dest_q[i][0], u_dut.wt_mqid_q[i]}]);
       end
     end
   end
@@ -473,6 +551,34 @@ module pst_mshr_formal (
     end
   end
 
+  // A cancelled MSHR is valid and holds the tracked request only while it
+  // is dead, and a walk cancel belongs to a cancelled MSHR
+  reg cancel_ok;
+
+  always @(*) begin
+    cancel_ok = (u_dut.ms_cancel_q & ~u_dut.ms_valid_q) == 0 &&
+        (u_dut.ms_cancel_q & u_dut.ms_open_q) == 0 &&
+        (u_dut.ms_wcancel_q & ~u_dut.ms_cancel_q) == 0;
+    for (m = 0; m < NUM_MSHRS; m = m + 1) begin
+      if (u_dut.ms_valid_q[m] && u_dut.ms_state_q[m] == 2'd2 && !u_dut.ms_cancel_q[m] &&
+          u_dut.ms_rec_q[m][RREC_STATUS_LSB+:STATUS_W] == STATUS_CANCELLED)
+        cancel_ok = 1'b0;
+      if (u_dut.ms_wcancel_q[m] && u_dut.ms_state_q[m] == 2'd0) cancel_ok = 1'b0;
+      if (u_dut.ms_state_q[m] == 2'd3) cancel_ok = 1'b0;
+    end
+    for (w = 0; w < NUM_WAITERS; w = w + 1) begin
+      if (u_dut.wt_valid_q[w] && !u_dut.ms_valid_q[u_dut.wt_mshr_q[w]]) cancel_ok = 1'b0;
+    end
+    if (u_dut.fwd_valid_q && u_dut.fwd_dest_q == trk_src && u_dut.fwd_mqid_q == trk_mqid &&
+        !u_dut.wt_elig[u_dut.fwd_idx_q])
+      cancel_ok = 1'b0;
+    for (w = 0; w < NUM_WAITERS; w = w + 1) begin
+      if (u_dut.wt_valid_q[w] && u_dut.wt_dest_q[w] == trk_src && u_dut.wt_mqid_q[w] == trk_mqid &&
+          u_dut.ms_cancel_q[u_dut.wt_mshr_q[w]] && !trk_dead)
+        cancel_ok = 1'b0;
+    end
+  end
+
   // Check each group of rules together with the invariants that carry it,
   // so that the engine works on one property that is inductive as a whole
   wire once_rules =
@@ -482,7 +588,9 @@ module pst_mshr_formal (
   (trk_copies == (trk_open_q ? 3'd1 : 3'd0)) &&
       (!trk_open_q || trk_in_pipe || trk_waits || trk_parked) &&
   // Keep parked requests whole, and replay the head
-  parked_whole && replay_whole && fwd_reg_ok && counts_ok;
+  parked_whole && replay_whole && fwd_reg_ok && counts_ok &&
+  // Answer a dead waiter with CANCELLED, and only a dead one
+  (!trk_fwd || fwd_cancelled == trk_dead) && cancel_ok;
 
   // Key and kind of each MSHR, its walk and its result
   reg page_helpers;
@@ -524,7 +632,7 @@ module pst_mshr_formal (
           (walk_key_q[m] != {u_dut.ms_ctx_q[m][CTX_VMID_LSB], u_dut.ms_vpn_q[m][0]} ||
            walk_kind_q[m] != {u_dut.ms_user_q[m], u_dut.ms_acc_q[m]}))
         page_helpers = 1'b0;
-      if (u_dut.ms_valid_q[m] && u_dut.ms_state_q[m] == 2'd2 &&
+      if (u_dut.ms_valid_q[m] && u_dut.ms_state_q[m] == 2'd2 && !u_dut.ms_cancel_q[m] &&
           (u_dut.ms_rec_q[m][RREC_PPN_LSB+:2] != {u_dut.ms_ctx_q[m][CTX_VMID_LSB], u_dut.ms_vpn_q[m][0]} ||
            u_dut.ms_rec_q[m][RREC_PERM_LSB+:3] != {u_dut.ms_user_q[m], u_dut.ms_acc_q[m]}))
         page_helpers = 1'b0;
@@ -533,9 +641,9 @@ module pst_mshr_formal (
 
   wire page_rules =
   // Answer only with the request's own page
-  (!trk_fwd || fwd_key == trk_key_q) &&
+  (!trk_fwd || fwd_cancelled || fwd_key == trk_key_q) &&
   // Give a fault or an error only to a waiter of the same access
-  (!(trk_fwd && !fwd_ok) || fwd_kind == trk_kind_q) && page_helpers && once_rules;
+  (!(trk_fwd && !fwd_ok) || fwd_cancelled || fwd_kind == trk_kind_q) && page_helpers && once_rules;
 
   always @(posedge clk) begin
     if (rst_n && started) begin
@@ -728,6 +836,8 @@ module pst_mshr_formal (
         fwd_wait_q <= FWD_WAIT && (fwd_valid || fwd_wait_q == 0) &&
         fill_wait_q <= FILL_WAIT && (fill_valid || fill_wait_q == 0) &&
         busy_run_q <= SLOT_WAIT &&
+        u_dut.ms_cancel_q == 0 && u_dut.ms_wcancel_q == 0 && !u_dut.rp_head_dead_q &&
+        pipe_dead_q == 0 &&
         (!u_dut.fl_valid_q || (u_dut.ms_fill_q[u_dut.fl_idx_q] && u_dut.ms_valid_q[u_dut.fl_idx_q]));
     req_count = 2'd0;
     for (m = 0; m < NUM_MSHRS; m = m + 1) begin
@@ -985,6 +1095,16 @@ module pst_mshr_formal (
 
       // One walk at a time per MSHR
       assert (!walk_take || (walk_id < NUM_MSHRS && !walk_pend_q[walk_id[0]]));
+
+      // A cancel only for an accepted walk of a busy MSHR, never beside its
+      // walk request, and no merge into or array write from a cancelled MSHR
+      for (m = 0; m < NUM_MSHRS; m = m + 1) begin
+        assert (!wcancel[m] || (u_dut.ms_valid_q[m] && u_dut.ms_cancel_q[m]));
+        assert (!wcancel[m] || !(wreq_valid && walk_id == m));
+        assert (!(wcancel[m] && u_dut.ms_state_q[m] == 2'd1) || walk_pend_q[m]);
+      end
+      assert (!u_dut.s3_merge || !u_dut.ms_cancel_q[u_dut.ms_match_idx]);
+      assert (!fill_valid || !u_dut.ms_cancel_q[u_dut.fl_idx_q]);
     end
   end
 `endif

@@ -9,6 +9,7 @@ rtl/pst_xbar.v
 dv/sva/pst_l2slice_sva.sv
 dv/sva/pst_l2_dupway_sva.sv
 dv/sva/pst_l2_mshr_sva.sv
+dv/sva/pst_l2_cancel_sva.sv
 dv/sva/pst_xbar_sva.sv
 dv/sva/pst_xbar_once_sva.sv
 dv/unit/l2slice/tb_l2slice.sv

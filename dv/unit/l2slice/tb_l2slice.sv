@@ -54,6 +54,8 @@ module tb_l2slice;
   wire ras_valid;
   wire [RASE_W-1:0] ras_event;
   wire [RAS_NUM_W-1:0] ras_count;
+  reg [NUM_TLBS*MQ_ENTRIES-1:0] l1_orphan;
+  wire [MSHR_SLOTS-1:0] wcancel;
 
   // Slice number seen in the error events
   localparam bit [SLICE_ID_W-1:0] TB_SLICE = 2;
@@ -96,7 +98,9 @@ module tb_l2slice;
       .csr_scrub_interval(csr_scrub_interval),
       .ras_valid(ras_valid),
       .ras_event(ras_event),
-      .ras_count(ras_count)
+      .ras_count(ras_count),
+      .l1_orphan(l1_orphan),
+      .wcancel(wcancel)
   );
 
   // Reference page tables
@@ -253,6 +257,8 @@ module tb_l2slice;
     int due;
     bit mark;
     bit [CTX_W-1:0] ctx_word;
+    bit cancelled;
+    bit reply_cancel;
   } walk_t;
   walk_t walk_q[$];
 
@@ -384,6 +390,27 @@ module tb_l2slice;
   int mk_seen[string];
   string mk_last;
 
+  // Orphan bits as the L1 drives them, the slice's registered copy in the
+  // cycle just sampled, and the copy seen when each answer was announced
+  bit orphaned[NUM_TLBS][NUM_MQ];
+  int orphan_at[NUM_TLBS][NUM_MQ];
+  int orphan_clear_at[NUM_TLBS][NUM_MQ];
+  int orphan_free_at[NUM_TLBS][NUM_MQ];
+  bit [NUM_TLBS*MQ_ENTRIES-1:0] orphan_last = '0;
+  bit [NUM_TLBS*MQ_ENTRIES-1:0] slice_orphan = '0;
+  bit expect_cancel[NUM_TLBS][NUM_MQ];
+  int p_orphan_pm = 0;
+  int cancel_reply = 0;
+  int ready_from = -1;
+  int n_cancelled = 0;
+  int n_orphaned = 0;
+  int n_wcancel = 0;
+  int n_late_orphan = 0;
+  bit walk_cancelled[int];
+  int dead_head_age = 0;
+  int max_dead_head = 0;
+  int dir_pre_at[NUM_TLBS][NUM_MQ];
+
   // Directed-test probes
   int dir_serial[NUM_TLBS][NUM_MQ];
   bit [1:0] dir_status[NUM_TLBS][NUM_MQ];
@@ -466,6 +493,8 @@ module tb_l2slice;
     bit [35:0] vpn;
     bit [1:0] acc;
     bit user;
+    int at;
+    bit dead;
   } dreq_t;
   dreq_t dreq_q[$];
 
@@ -507,7 +536,7 @@ module tb_l2slice;
     sdn_bc_first <= 1'b0;
     sdn_bc_last <= 1'b0;
     sdn_bc_single <= 1'b0;
-    wreq_ready <= ($urandom % 100) < p_ready;
+    wreq_ready <= (ready_from >= 0) ? (cycle >= ready_from) : (($urandom % 100) < p_ready);
 
     if (!in_reset) begin
       // Credits returned by the slice
@@ -517,13 +546,27 @@ module tb_l2slice;
       // Return records, then this cycle's notice
       if (pre_seen && !ret_valid) fail("notice without a record");
       if (ret_valid && !pre_seen) fail("record without a notice");
-      if (ret_valid) check_return();
+      // The slice registered the bits of two cycles ago
+      slice_orphan = orphan_last;
+      orphan_last  = l1_orphan;
+
+      if (ret_valid) begin
+        check_return();
+        // An orphaned entry frees on its one answer, whatever it is
+        if (orphaned[ret_dest][ret_mqid]) begin
+          req_open[ret_dest][ret_mqid] = 0;
+          req_resend[ret_dest][ret_mqid] = 0;
+          orphan_clear_at[ret_dest][ret_mqid] = cycle + 1 + ($urandom % 3);
+        end
+      end
       pre_seen = 0;
       if (ret_pre_valid) begin
         pre_seen = 1;
         pre_dest = ret_pre_dest;
         pre_mqid = ret_pre_mqid;
         req_answering[ret_pre_dest][ret_pre_mqid] = 1;
+        expect_cancel[ret_pre_dest][ret_pre_mqid] = slice_orphan[{ret_pre_dest, ret_pre_mqid}];
+        dir_pre_at[ret_pre_dest][ret_pre_mqid] = cycle - 1;
         ret_owed++;
       end
 
@@ -535,6 +578,20 @@ module tb_l2slice;
 
       // Walker: accept requests
       if (wreq_valid && wreq_ready) accept_walk();
+
+      // Walker: cancel the walks whose MSHR raises its bit, and answer them
+      // with CANCELLED within 13 cycles when so told
+      for (int i = 0; i < walk_q.size(); i++) begin
+        if (wcancel[walk_q[i].mshr] && !walk_q[i].cancelled) begin
+          walk_q[i].cancelled = 1;
+          walk_cancelled[walk_q[i].serial] = 1;
+          n_wcancel++;
+          if (cancel_reply == 1 || (cancel_reply == 2 && $urandom % 2 == 0)) begin
+            walk_q[i].due = cycle + 1 + ($urandom % 13);
+            walk_q[i].reply_cancel = 1;
+          end
+        end
+      end
 
       // Mark pending walks and open requests by this cycle's descriptor
       if (sdn_bc_valid) begin
@@ -554,6 +611,7 @@ module tb_l2slice;
       if (dut.l2_fill_s0) begin
         int fs = int'(dut.ms_fill_rec[RREC_FIPA_LSB+:32]);
         if (walk_ao.exists(fs) && walk_ao[fs]) fail($sformatf("answer-only walk %0d written", fs));
+        if (walk_cancelled.exists(fs)) fail($sformatf("cancelled walk %0d written", fs));
         written_serial[fs] = 1;
       end
 
@@ -671,11 +729,13 @@ module tb_l2slice;
         if (pick_request(t, q)) begin
           sent = 1;
           req_resend[t][q] = 0;
-        end else if (dreq_q.size() > 0) begin
+        end else if (dreq_q.size() > 0 && cycle >= dreq_q[0].at && !orphaned[dreq_q[0].tlb][dreq_q[0].mq]
+                     && cycle >= orphan_free_at[dreq_q[0].tlb][dreq_q[0].mq]) begin
           dreq_t d;
           d = dreq_q.pop_front();
           t = d.tlb;
           q = d.mq;
+          if (d.dead) orphan_at[t][q] = cycle;
           if (req_open[t][q]) fail("directed request on a busy ID");
           req_open[t][q] = 1;
           req_ctx[t][q] = d.c;
@@ -692,7 +752,7 @@ module tb_l2slice;
           t = $urandom % NUM_TLBS;
           q = $urandom % NUM_MQ;
           if (hot_vpn.size() > 0) t = t | 1;
-          if (!req_open[t][q]) begin
+          if (!req_open[t][q] && !orphaned[t][q] && cycle >= orphan_free_at[t][q]) begin
             c = (fixed_ctx >= 0) ? fixed_ctx : $urandom % NUM_CTX;
             v = vpn_pool[(fixed_vpn>=0)?fixed_vpn : $urandom%NUM_VPN];
             if (t % 2 == 0) acc = ACC_FETCH;
@@ -731,6 +791,43 @@ module tb_l2slice;
         req_sent_at[t][q] = cycle;
         inq_credit--;
         n_sent++;
+      end
+
+      // Orphan random open requests that the slice holds
+      if (p_orphan_pm > 0 && ($urandom % 1000) < p_orphan_pm) begin
+        int tt = $urandom % NUM_TLBS;
+        int qq = $urandom % NUM_MQ;
+        if (req_open[tt][qq] && orphan_at[tt][qq] < 0 && !orphaned[tt][qq]) orphan_at[tt][qq] = cycle;
+      end
+
+      // Raise an orphan bit only while its request is at the slice, and drop
+      // it after the answer
+      for (int tt = 0; tt < NUM_TLBS; tt++)
+      for (int qq = 0; qq < NUM_MQ; qq++) begin
+        if (orphan_at[tt][qq] >= 0 && cycle >= orphan_at[tt][qq]) begin
+          if (req_open[tt][qq] && !req_resend[tt][qq] && !orphaned[tt][qq]) begin
+            orphaned[tt][qq] = 1;
+            n_orphaned++;
+            if (req_answering[tt][qq]) n_late_orphan++;
+          end
+          orphan_at[tt][qq] = -1;
+        end
+        if (orphaned[tt][qq] && orphan_clear_at[tt][qq] >= 0 && cycle >= orphan_clear_at[tt][qq]) begin
+          orphaned[tt][qq] = 0;
+          orphan_clear_at[tt][qq] = -1;
+          orphan_free_at[tt][qq] = cycle + 2;
+        end
+        l1_orphan[tt*MQ_ENTRIES+qq] <= orphaned[tt][qq];
+      end
+
+      // Time a dead head of the park queue
+      if (dut.u_mshr.rp_count_q != 0 && !dut.u_mshr.rp_pop &&
+          slice_orphan[{dut.u_mshr.rp_head_req[SREQ_SRC_LSB+:TLB_ID_W],
+                        dut.u_mshr.rp_head_req[MREQ_MQID_LSB+:MQ_ID_W]}]) begin
+        dead_head_age++;
+        if (dead_head_age > max_dead_head) max_dead_head = dead_head_age;
+      end else begin
+        dead_head_age = 0;
       end
 
       // Watchdog on every open request
@@ -774,6 +871,20 @@ module tb_l2slice;
     dir_status[t][q] = status;
     dir_serial[t][q] = serial;
     dir_done[t][q] = 1;
+
+    // CANCELLED exactly when the slice saw the orphan bit as it announced
+    // the answer
+    if (status == STATUS_CANCELLED && !expect_cancel[t][q])
+      fail($sformatf("CANCELLED to %0d/%0d, which was not orphaned", t, q));
+    if (status != STATUS_CANCELLED && expect_cancel[t][q])
+      fail($sformatf("orphaned request %0d/%0d answered with status %0d", t, q, status));
+    expect_cancel[t][q] = 0;
+    if (status == STATUS_CANCELLED) begin
+      n_cancelled++;
+      req_answering[t][q] = 0;
+      req_open[t][q] = 0;
+      return;
+    end
 
     // Answer-only flag: set on every walk answer to a marked request, never
     // on a hit, and only for a request that a descriptor crossed
@@ -896,7 +1007,9 @@ module tb_l2slice;
     r[RREC_EPOCH_LSB+:EPOCH_W] = walk_epoch;
     r[RREC_AO_LSB] = w.mark;
     walk_ao[w.serial] = w.mark;
-    if (($urandom % 100) < p_error) begin
+    if (w.reply_cancel) begin
+      r[RREC_STATUS_LSB+:STATUS_W] = STATUS_CANCELLED;
+    end else if (($urandom % 100) < p_error) begin
       r[RREC_STATUS_LSB+:STATUS_W] = STATUS_ERROR;
       r[RREC_FCAUSE_LSB+:CAUSE_W]  = CAUSE_BUS_ERROR;
     end else if (!m.present) begin
@@ -1027,9 +1140,25 @@ module tb_l2slice;
     l1_last_desc = '0;
     inv_state = 0;
     dreq_q.delete();
+    clear_orphans();
     rst_n <= 1'b1;
     @(posedge clk);
     in_reset = 0;
+  endtask
+
+  // Drop every orphan bit
+  task automatic clear_orphans();
+    for (int t = 0; t < NUM_TLBS; t++)
+      for (int q = 0; q < NUM_MQ; q++) begin
+        orphaned[t][q] = 0;
+        orphan_at[t][q] = -1;
+        orphan_clear_at[t][q] = -1;
+        orphan_free_at[t][q] = 0;
+        expect_cancel[t][q] = 0;
+      end
+    l1_orphan <= '0;
+    orphan_last = '0;
+    slice_orphan = '0;
   endtask
 
   // Wait until nothing is outstanding
@@ -1039,7 +1168,8 @@ module tb_l2slice;
     do begin
       @(posedge clk);
       busy = (dreq_q.size() != 0) || (walk_q.size() != 0) || inv_state != 0;
-      for (int t = 0; t < NUM_TLBS; t++) for (int q = 0; q < NUM_MQ; q++) busy |= req_open[t][q];
+      for (int t = 0; t < NUM_TLBS; t++)
+        for (int q = 0; q < NUM_MQ; q++) busy |= req_open[t][q] || orphaned[t][q] || orphan_at[t][q] >= 0;
       if (cycle - start > limit) begin
         $display("TEST FAILED: drain did not finish in %0d cycles", limit);
         $finish;
@@ -1078,6 +1208,8 @@ module tb_l2slice;
     d.vpn = v;
     d.acc = acc;
     d.user = user;
+    d.at = 0;
+    d.dead = 0;
     dreq_q.push_back(d);
   endtask
 
@@ -2962,6 +3094,374 @@ module tb_l2slice;
     if (max_answer > answer_bound) fail("a miss was answered past the bound");
   endtask
 
+  // Cancellation tests
+
+  // A fresh 4 KiB page that a user load can use, writable or read-only
+  function automatic bit [35:0] cancel_page(int c, bit writable);
+    for (int i = 0; i < 4000; i++) begin
+      bit [35:0] v = {4'h6, 32'($urandom)};
+      map_t m = map_of(c, v);
+      if (m.present && m.size == SIZE_4K && m.gsize == SIZE_4K && m.perm[PERM_R] &&
+          m.perm[PERM_U] && m.perm[PERM_W_BIT] == writable)
+        return v;
+    end
+    return '0;
+  endfunction
+
+  task automatic send_at(int tlb, int mq, int c, bit [35:0] v, bit [1:0] acc, int at, bit dead);
+    dreq_t d;
+    d.tlb = tlb;
+    d.mq = mq;
+    d.c = c;
+    d.vpn = v;
+    d.acc = acc;
+    d.user = 1;
+    d.at = at;
+    d.dead = dead;
+    dreq_q.push_back(d);
+  endtask
+
+  task automatic wait_walks(int n, int limit);
+    int start = cycle;
+    while (n_walks < n) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        fail($sformatf("walk %0d not taken within %0d cycles", n, limit));
+        return;
+      end
+    end
+  endtask
+
+  task automatic check_cancelled(int t, int q, string what);
+    if (!dir_done[t][q]) fail($sformatf("%s: %0d/%0d not answered", what, t, q));
+    else if (dir_status[t][q] != STATUS_CANCELLED)
+      fail($sformatf("%s: %0d/%0d got status %0d, not CANCELLED", what, t, q, dir_status[t][q]));
+  endtask
+
+  task automatic check_ok(int t, int q, string what);
+    if (!dir_done[t][q]) fail($sformatf("%s: %0d/%0d not answered", what, t, q));
+    else if (dir_status[t][q] != STATUS_OK)
+      fail($sformatf("%s: %0d/%0d got status %0d, not a translation", what, t, q, dir_status[t][q]));
+  endtask
+
+  // A dead lookup at S2, hit or miss, with the bit rising from its arrival
+  // to its S3 cycle
+  task automatic test_cancel_s2();
+    int c = 0;
+    bit [35:0] v;
+    int walks;
+    bit [6:0] tree;
+    p_error = 0;
+    walk_lat_min = 10;
+    walk_lat_max = 10;
+    for (int k = 0; k < 4; k++) begin
+      // Warm a page, then look it up dead
+      v = cancel_page(c, 1);
+      push_req(1, 0, c, v, ACC_LOAD, 1);
+      drain(2000);
+      check_ok(1, 0, "cancel_s2 warm");
+      walks = n_walks;
+      tree = dut.l2_plru_q[v[6:0]];
+      send_at(1, 1, c, v, ACC_LOAD, cycle + 4, 0);
+      orphan_at[1][1] = cycle + 4 + k;
+      drain(2000);
+      if (k < 3) begin
+        check_cancelled(1, 1, $sformatf("cancel_s2 hit, bit %0d cycles after arrival", k));
+        if (dir_pre_at[1][1] - req_sent_at[1][1] != 3)
+          fail($sformatf("dead hit announced %0d cycles after arrival, not at S2",
+                         dir_pre_at[1][1] - req_sent_at[1][1]));
+        if (dut.l2_plru_q[v[6:0]] != tree) fail("dead hit moved the PLRU tree");
+      end else begin
+        check_ok(1, 1, "cancel_s2 hit, bit after S2");
+      end
+      if (n_walks != walks) fail("dead hit walked");
+
+      // Miss a fresh page dead
+      v = cancel_page(c, 1);
+      walks = n_walks;
+      send_at(1, 2, c, v, ACC_LOAD, cycle + 4, 0);
+      orphan_at[1][2] = cycle + 4 + k;
+      drain(2000);
+      check_cancelled(1, 2, $sformatf("cancel_s2 miss, bit %0d cycles after arrival", k));
+      if (k < 3) begin
+        if (dir_pre_at[1][2] - req_sent_at[1][2] != 3)
+          fail($sformatf("dead miss announced %0d cycles after arrival, not at S2",
+                         dir_pre_at[1][2] - req_sent_at[1][2]));
+        if (n_walks != walks) fail("dead miss at S2 walked");
+      end
+
+      // The page is still loaded as usual
+      push_req(1, 3, c, v, ACC_LOAD, 1);
+      drain(2000);
+      check_ok(1, 3, "cancel_s2 load after a dead miss");
+    end
+    $display("[%0d] cancel_s2: %0d requests cancelled", cycle, n_cancelled);
+  endtask
+
+  // Dead waiters beside live ones, and after a fault of another class
+  task automatic test_cancel_waiter();
+    int c = 0;
+    bit [35:0] v;
+    int walks;
+    p_error = 0;
+    walk_lat_min = 60;
+    walk_lat_max = 60;
+
+    // Three loads merge, the middle one is dead
+    v = cancel_page(c, 1);
+    walks = n_walks;
+    send_at(1, 2, c, v, ACC_LOAD, 0, 0);
+    send_at(3, 2, c, v, ACC_LOAD, 0, 0);
+    send_at(5, 2, c, v, ACC_LOAD, 0, 0);
+    wait_walks(walks + 1, 200);
+    repeat (10) @(posedge clk);
+    orphan_at[3][2] = cycle + 1;
+    drain(3000);
+    check_ok(1, 2, "cancel_waiter live");
+    check_ok(5, 2, "cancel_waiter live");
+    check_cancelled(3, 2, "cancel_waiter dead");
+    if (dir_serial[1][2] != dir_serial[5][2]) fail("live waiters answered by different walks");
+    if (n_walks != walks + 1) fail($sformatf("%0d walks for one page", n_walks - walks));
+
+    // A store faults on a read-only page, and the merged load is dead
+    v = cancel_page(c, 0);
+    walks = n_walks;
+    send_at(3, 3, c, v, ACC_STORE, 0, 0);
+    send_at(1, 3, c, v, ACC_LOAD, 0, 0);
+    wait_walks(walks + 1, 200);
+    repeat (10) @(posedge clk);
+    orphan_at[1][3] = cycle + 1;
+    drain(3000);
+    if (!dir_done[3][3] || dir_status[3][3] != STATUS_FAULT) fail("cancel_waiter: store did not fault");
+    check_cancelled(1, 3, "cancel_waiter dead load after a store fault");
+    if (n_walks != walks + 1) fail("a dead waiter of another class made the MSHR walk again");
+
+    // The same with the store dead and the load live
+    v = cancel_page(c, 0);
+    walks = n_walks;
+    send_at(3, 4, c, v, ACC_STORE, 0, 0);
+    send_at(1, 4, c, v, ACC_LOAD, 0, 0);
+    wait_walks(walks + 1, 200);
+    repeat (10) @(posedge clk);
+    orphan_at[3][4] = cycle + 1;
+    drain(3000);
+    check_cancelled(3, 4, "cancel_waiter dead store");
+    check_ok(1, 4, "cancel_waiter live load");
+    if (n_walks != walks + 2) fail("the live load was not walked for");
+    $display("[%0d] cancel_waiter: done", cycle);
+  endtask
+
+  // An all-dead MSHR whose walk request the walker has not taken, with the
+  // walker's ready rising around the cancel cycle
+  task automatic test_cancel_withdraw();
+    int c = 0;
+    bit [35:0] v;
+    int walks;
+    int t0;
+    int last_valid;
+    bit seen_taken = 0;
+    bit seen_withdrawn = 0;
+    p_error = 0;
+    walk_lat_min = 20;
+    walk_lat_max = 20;
+    for (int k = -3; k <= 3; k++) begin
+      v = cancel_page(c, 1);
+      walks = n_walks;
+      ready_from = 1 << 30;
+      push_req(1, 5, c, v, ACC_LOAD, 1);
+      while (!wreq_valid) @(posedge clk);
+      repeat (5) @(posedge clk);
+      // The slice sees the bit and decides in t0 + 1, so the request falls
+      // in t0 + 2 unless the walker took it by t0 + 1
+      t0 = cycle + 2;
+      orphan_at[1][5] = t0;
+      ready_from = (k == 3) ? (1 << 30) : t0 + 1 + k;
+      last_valid = 0;
+      while (cycle < t0 + 8) begin
+        @(posedge clk);
+        if (wreq_valid) last_valid = cycle;
+      end
+      ready_from = -1;
+      drain(3000);
+      check_cancelled(1, 5, $sformatf("cancel_withdraw ready at %0d", k));
+      if (n_walks == walks) begin
+        seen_withdrawn = 1;
+        if (last_valid > t0 + 3)
+          fail($sformatf("walk request still offered %0d cycles after the bit", last_valid - t0));
+      end else begin
+        seen_taken = 1;
+        if (k > 1) fail("walk request taken after its withdrawal");
+      end
+    end
+    if (!seen_taken || !seen_withdrawn) fail("cancel_withdraw: missed a withdrawal or a take");
+    $display("[%0d] cancel_withdraw: %0d walks cancelled at the walker", cycle, n_wcancel);
+  endtask
+
+  // An all-dead MSHR whose walk is outstanding: each kind of result
+  task automatic test_cancel_walk();
+    int c = 0;
+    bit [35:0] v;
+    int walks;
+    int t0;
+    int rise;
+    p_error = 0;
+    walk_lat_min = 80;
+    walk_lat_max = 80;
+    for (int kind = 0; kind < 4; kind++) begin
+      // Translation, fault, error and CANCELLED results
+      v = cancel_page(c, kind != 1);
+      p_error = (kind == 2) ? 100 : 0;
+      cancel_reply = (kind == 3) ? 1 : 0;
+      walks = n_walks;
+      push_req(1, 6, c, v, (kind == 1) ? ACC_STORE : ACC_LOAD, 1);
+      wait_walks(walks + 1, 200);
+      repeat (5) @(posedge clk);
+      t0 = cycle + 1;
+      orphan_at[1][6] = t0;
+      rise = -1;
+      while (dir_done[1][6] == 0 || rise < 0) begin
+        @(posedge clk);
+        if (wcancel != 0 && rise < 0) rise = cycle;
+        if (cycle > t0 + 400) break;
+      end
+      if (rise < 0) fail("cancel_walk: wcancel never rose");
+      else if (rise - t0 > 3) fail($sformatf("wcancel rose %0d cycles after the bit", rise - t0));
+      drain(3000);
+      check_cancelled(1, 6, $sformatf("cancel_walk result kind %0d", kind));
+      repeat (3) @(posedge clk);
+      if (wcancel != 0) fail("wcancel high after the MSHR freed");
+      if (copies_of(c, v) != 0) fail("cancelled walk's translation written");
+
+      // A live load of the page walks again
+      p_error = 0;
+      cancel_reply = 0;
+      walks = n_walks;
+      push_req(1, 7, c, v, ACC_LOAD, 1);
+      drain(3000);
+      check_ok(1, 7, "cancel_walk reload");
+      if (n_walks != walks + 1) fail("reload after a cancelled walk did not walk");
+    end
+    $display("[%0d] cancel_walk: %0d walks cancelled at the walker", cycle, n_wcancel);
+  endtask
+
+  // The park queue full, its head and the entries behind it dead
+  task automatic test_cancel_park();
+    int c = 0;
+    int t0;
+    p_error = 0;
+    walk_lat_min = 300;
+    walk_lat_max = 300;
+    for (int i = 0; i < 8; i++) send_at(2 * i + 1, 0, c, cancel_page(c, 1), ACC_LOAD, 0, 0);
+    for (int i = 0; i < 4; i++) send_at(2 * i + 1, 1, c, cancel_page(c, 1), ACC_LOAD, 0, 0);
+    t0 = cycle;
+    while (dut.u_mshr.rp_count_q != 4) begin
+      @(posedge clk);
+      if (cycle - t0 > 200) begin
+        fail("cancel_park: park queue did not fill");
+        return;
+      end
+    end
+    repeat (5) @(posedge clk);
+
+    // A dead head leaves at once, the others stay
+    orphan_at[1][1] = cycle + 1;
+    repeat (40) @(posedge clk);
+    check_cancelled(1, 1, "cancel_park head");
+    if (dut.u_mshr.rp_count_q != 3) fail("cancel_park: queue did not keep the live entries");
+
+    // A dead entry behind the live head waits
+    orphan_at[5][1] = cycle + 1;
+    repeat (40) @(posedge clk);
+    if (dir_done[5][1]) fail("cancel_park: dead entry passed the live head");
+    if (dut.u_mshr.rp_count_q != 3) fail("cancel_park: queue lost an entry");
+
+    // The head dies, and both dead entries leave before any MSHR frees
+    orphan_at[3][1] = cycle + 1;
+    repeat (60) @(posedge clk);
+    check_cancelled(3, 1, "cancel_park second head");
+    check_cancelled(5, 1, "cancel_park entry behind the head");
+    if (dut.u_mshr.rp_count_q != 1) fail("cancel_park: dead entries still parked");
+    if (dut.u_mshr.ms_valid_q != 8'hff) fail("cancel_park: an MSHR freed early, test is void");
+    drain(5000);
+    check_ok(7, 1, "cancel_park live entry");
+    $display("[%0d] cancel_park: longest dead head wait %0d cycles", cycle, max_dead_head);
+  endtask
+
+  // The bit rising at every offset around the MSHR's walk result
+  task automatic test_cancel_offset();
+    int c = 0;
+    bit [35:0] v;
+    int walks;
+    int t_take;
+    int t_rise;
+    int t_accept;
+    bit seen[int];
+    p_error = 0;
+    walk_lat_min = 30;
+    walk_lat_max = 30;
+    for (int k = -5; k <= 5; k++) begin
+      v = cancel_page(c, 1);
+      walks = n_walks;
+      push_req(1, 0, c, v, ACC_LOAD, 1);
+      wait_walks(walks + 1, 200);
+      t_accept = cycle;
+      // The walker answers 30 cycles after its accept and the MSHR takes
+      // the result one cycle later
+      orphan_at[1][0] = t_accept + 30 + k;
+      t_take = -1;
+      t_rise = -1;
+      while (!dir_done[1][0]) begin
+        @(posedge clk);
+        if (dut.u_mshr.rsp_take && t_take < 0) t_take = cycle;
+        if (dut.l2_orphan_q[1*MQ_ENTRIES+0] && t_rise < 0) t_rise = cycle;
+        if (cycle > t_accept + 500) break;
+      end
+      drain(3000);
+      if (!dir_done[1][0]) fail("cancel_offset: request not answered");
+      if (t_rise >= 0 && t_take >= 0) begin
+        seen[t_rise - t_take] = 1;
+        // A bit seen in or before the result cycle cancels the walk's write
+        if (t_rise <= t_take && copies_of(c, v) != 0)
+          fail($sformatf("cancel_offset %0d: result written after the cancel", t_rise - t_take));
+      end
+    end
+    for (int k = -2; k <= 3; k++)
+      if (!seen.exists(k)) fail($sformatf("cancel_offset: offset %0d not reached", k));
+    $display("[%0d] cancel_offset: %0d offsets reached", cycle, seen.size());
+  endtask
+
+  // A live miss of the page in each cycle after its MSHR cancelled
+  task automatic test_cancel_refetch();
+    int c = 0;
+    bit [35:0] v;
+    int walks;
+    int t0;
+    int serial_a;
+    p_error = 0;
+    walk_lat_min = 80;
+    walk_lat_max = 80;
+    for (int k = -1; k <= 10; k++) begin
+      v = cancel_page(c, 1);
+      walks = n_walks;
+      push_req(1, 5, c, v, ACC_LOAD, 1);
+      wait_walks(walks + 1, 200);
+      serial_a = walk_serial - 1;
+      // The bit reaches the slice in t0 + 1, the cancel cycle, and the live
+      // miss reaches S3 in t0 + 1 + k
+      t0 = cycle + 6;
+      orphan_at[1][5] = t0;
+      send_at(3, 5, c, v, ACC_LOAD, t0 + k - 3, 0);
+      drain(3000);
+      check_cancelled(1, 5, $sformatf("cancel_refetch dead miss, offset %0d", k));
+      check_ok(3, 5, $sformatf("cancel_refetch live miss, offset %0d", k));
+      if (k >= 1 && dir_serial[3][5] == serial_a)
+        fail($sformatf("live miss %0d cycles after the cancel got the cancelled walk", k));
+      if (k >= 1 && n_walks != walks + 2)
+        fail($sformatf("live miss %0d cycles after the cancel did not walk", k));
+    end
+    $display("[%0d] cancel_refetch: done", cycle);
+  endtask
+
   // Run
 
   initial begin
@@ -2992,6 +3492,7 @@ module tb_l2slice;
 
     sreq_valid = 0;
     sreq = '0;
+    l1_orphan = '0;
     ret_credit = 0;
     wreq_ready = 0;
     wrsp_valid = 0;
@@ -3012,7 +3513,8 @@ module tb_l2slice;
         test_name == "window_inv" || test_name == "fill_clear" ||
         test_name == "global_store" || test_name == "s2root_dup" || test_name == "mark" ||
         test_name == "fill_clear_hidden" || test_name == "fill_clear_corrupt" ||
-        test_name == "fill_clear_probe" || test_name == "fill_clear_sweep") begin
+        test_name == "fill_clear_probe" || test_name == "fill_clear_sweep" ||
+        (test_name.len() > 7 && test_name.substr(0, 6) == "cancel_" && test_name != "cancel_random")) begin
       traffic_on = 0;
       inv_on = 0;
     end
@@ -3038,6 +3540,23 @@ module tb_l2slice;
       "s2root_dup": test_s2root_dup();
       "mark": test_mark();
       "starve":  test_starve();
+      "cancel_s2": test_cancel_s2();
+      "cancel_waiter": test_cancel_waiter();
+      "cancel_withdraw": test_cancel_withdraw();
+      "cancel_walk": test_cancel_walk();
+      "cancel_park": test_cancel_park();
+      "cancel_offset": test_cancel_offset();
+      "cancel_refetch": test_cancel_refetch();
+      "cancel_random": begin
+        p_orphan_pm = 100;
+        cancel_reply = 2;
+        for (int k = 0; k < run_cycles / 5000; k++) begin
+          repeat (5000) @(posedge clk);
+          $display("[%0d] %0d sent, %0d answered, %0d cancelled, %0d walks cancelled", cycle,
+                   n_sent, n_ret, n_cancelled, n_wcancel);
+        end
+        p_orphan_pm = 0;
+      end
       "reset": begin
         for (int r = 0; r < 3; r++) begin
           repeat (3000 + $urandom % 3000) @(posedge clk);
@@ -3068,11 +3587,16 @@ module tb_l2slice;
         "summary: %0d walks (%0d splintered results), %0d batches, %0d acks, %0d parity events",
         n_walks, n_splinter, inv_batches, inv_acks, n_ras);
     if (n_hits > 0) $display("PERF l2slice_hit_notice_cycles %0d", min_hit_latency);
+    if (n_orphaned > 0)
+      $display("PERF l2slice_cancel %0d orphaned, %0d cancelled, %0d walks cancelled, longest dead park head %0d cycles",
+               n_orphaned, n_cancelled, n_wcancel, max_dead_head);
     if (inv_acks > 0) $display("PERF l2slice_max_ack_cycles %0d", inv_max_latency);
     if (sweeps_done > 0) $display("PERF l2slice_max_sweep_cycles %0d", sweep_max);
     if (filter_ends > 0) $display("PERF l2slice_max_filter_cycles %0d", filter_max);
 
     if (inv_acks != inv_batches) fail("acknowledgments do not match batches");
+    if (test_name == "cancel_random" && (n_cancelled < 100 || n_wcancel == 0 || n_late_orphan == 0))
+      fail("random cancel run did not reach cancelled lookups, walk cancels and late orphans");
     if (test_name == "random" && (n_hits == 0 || n_fwd == 0 || n_faults == 0 || n_drops == 0 ||
                                   n_splinter == 0))
       fail("random run did not reach hits, forwards, faults, drops and splintered results");

@@ -114,7 +114,10 @@ module tb_l2sys;
           .csr_scrub_en(1'b1),
           .csr_scrub_interval(16'd64),
           .ras_valid(ras_valid[g]),
-          .ras_event(ras_event[g*RASE_W+:RASE_W])
+          .ras_event(ras_event[g*RASE_W+:RASE_W]),
+          .ras_count(),
+          .l1_orphan({(2 * NUM_CORES * MQ_ENTRIES) {1'b0}}),
+          .wcancel()
       );
     end
   endgenerate
