@@ -150,8 +150,12 @@ Timing, synthesis and layout
   on that RTL before the answer-only mark, had 60,611 cells and 39.9 ps of
   setup slack at WC after global routing; its detailed route with two
   threads reached 13.3 GB and was killed by the kernel for memory in its
-  first iteration, while tests ran beside it. No layout or synthesis of the
-  L1 with the mark has been run.
+  first iteration, while tests ran beside it. A fourth attempt, on the L1
+  with the mark and the flush, reached global routing with 62,172 cells,
+  8,344 um2 and only 1.4 ps of setup slack at WC, on the path from
+  ``fill_rec`` through the fill's free decision (``l1_fill_frees``) into a
+  slot's answer register ``l1_sl_ans_q``. Its detailed route with one
+  thread was stopped unfinished when the machine was handed back.
 - ``l2slice`` has no finished layout (``syn/pnr.sh l2slice``). Its best
   attempt reached global routing with 65,696 cells and 139.7 ps of setup
   slack at WC, and then waited for the 20.7 GB that its detailed route
@@ -336,6 +340,55 @@ Design
   breach of the unit contract) hangs that batch in ``pst_sdn``. The checker
   ``pst_sdn_sva`` flags it.
 
+Walk cancellation
+~~~~~~~~~~~~~~~~~
+
+- The RTL of walk cancellation has not been synthesized or timed on its
+  own (``syn/synth.sh``) or in ``make synth``. The new logic sits on known
+  tight paths: the L1's orphan flags on the stage-2 miss routing and the
+  fill's free decision (the global-route slack of 1.4 ps above), the
+  slice's dead check (a select of the 128-bit orphan vector for every
+  waiter, park entry and the S2 lookup, then an AND per MSHR), and the
+  walker's cancel match.
+- ``top_perf_flush`` measures the flush stop with 1 or 2 of core 0's reads
+  in flight at each of its 24 flushes and found no access after the flush
+  cycle, so its figure does not come from a flush aligned with a read's
+  answer. The aligned cases are checked, without a figure, by
+  ``top_cancel_result_cycle``, ``top_cancel_ad_pair`` and
+  ``top_flush_offsets``, which fail on an access after cycle 16.
+- Those checks allow the exclusive write of a pair whose read was handed to
+  the memory port by cycle 16, under the orphaned-ID rule, and the
+  interface specification does not bound when that write may come.
+- The walker's cancel bound of 13 cycles (10 measured by
+  ``walk_cancel_all``) is measured with every context cancelled at once. With
+  cancelled and finished walks mixed, the result port alternates between
+  them after each cancelled result, which can add a cycle per interleaved
+  result.
+- The widening of ``T_end`` by ``NUM_WALKERS`` cycles per flush is derived by
+  reasoning, and the walker proofs show the timeout and cancel bounds with
+  two contexts only.
+- The walker proofs with the cancel pass by ``abc pdr`` only. k-induction at
+  depth 8 fails on the new invariant ``a_walk_cancel_track`` in every task.
+- A miss in L1 stage 2 in the flush cycle still allocates a miss-queue
+  entry, which is orphaned at once and sends one L2 request, because the
+  allocation is not gated by the flush, to keep the flush off the stage-2
+  routing path. In the flush cycle the notice of an entry that the flush
+  orphans can also drop a flushed port's ready for one cycle.
+- The L1 tests allow an orphaned entry in send state either to be freed or
+  to send its request, as the unit contract does, and print which happened
+  without checking it.
+- ``CANCEL_COUNT`` is checked at the top level only within bounds (no more
+  than the cancelled lookups, and at least the flushed MSHR holders in
+  ``top_cancel_park_full``). Its exact value is checked in the register and
+  RAS unit tests only.
+- No test aligns a poisoned read or an update failure with a walk's cancel
+  (Design review, row 82).
+- Cancelled reads keep their AXI IDs until their late responses return, so
+  a burst of flushes during slow memory leaves fewer IDs for other walks.
+  The walk-throughput target is measured without flushes.
+- ``rtl/pst_l1tlb.v`` is 802 lines, past the guide of about 600 lines for
+  one module, and has not been split.
+
 Verification
 ~~~~~~~~~~~~
 
@@ -511,4 +564,4 @@ Verification
 
 Later work, not built: five-level guest paging, 16 KiB and 64 KiB host
 granules, stage-2 dirty logging, sequential-miss prefetch, per-VMID L2
-partitioning and walk cancellation on a pipeline flush.
+partitioning.

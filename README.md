@@ -7,7 +7,8 @@ mode with nested x86-64 guest tables over a four-level host stage 2, and in
 guest mode with stage 2 off. It is written in Verilog-2005 and runs on one
 clock (450 MHz target in ASAP7) and one active-low asynchronous reset.
 
-This is release 1.0 with the answer-only mark. The figures below come from runs of this tree.
+This is release 1.0 with the answer-only mark and walk cancellation on a
+pipeline flush. The figures below come from runs of this tree.
 
 ```
  lookup ports (3 per core)                        invalidation ports
@@ -71,6 +72,10 @@ This is release 1.0 with the answer-only mark. The figures below come from runs 
 - An answer-only mark on every request outstanding at a command that
   retires its context, so a stage-2 root moves, and a VMID, PCID or ASID is
   reused, with the covering invalidation alone.
+- Walk cancellation on a core pipeline flush: a one-cycle flush of any of a
+  core's lookup ports cancels its outstanding lookups, frees their IDs at
+  once and stops every walk that serves only those lookups, with a count of
+  cancelled walks in `CANCEL_COUNT`.
 - RAS: parity on every TLB and walk-cache array, walk timeout, poisoned
   reads, retry exhaustion, an error log, counters and a level interrupt.
 - An APB4 register block with per-core contexts, shadow registers and an
@@ -120,6 +125,8 @@ cores, 4 slices, 8 walkers).
 | single-page invalidation, every lookup port busy, walks in flight | 48 cycles | 9 cycles | `top_perf_inv` |
 | eight INVLPGs issued in one cycle | 48 cycles | 16 cycles | `top_perf_inv` |
 | nested walks per 100 cycles, walker alone | 4 | 5.24 | `walk_perf` |
+| last memory access of a cancelled walk after its flush, walk-throughput load | 16 cycles | none after the flush cycle in 24 flushes with reads in flight | `top_perf_flush` |
+| walker's share of that stop, every context cancelled at once | 13 cycles (unit contract) | 10 cycles | `walk_cancel_all` |
 | worst lookup answer time, every port missing on faulting and slow pages | the bound of the specification | 42,175 cycles (bound 12,299,893) | `top_bound_stress` |
 | the same with a walk limit of 2,000 cycles | the bound of the specification | 9,784 cycles | `top_bound_stress_b` |
 | answers of the full-size random test, per run of about 85,000 cycles | none | 2,556 to 4,396 | `top_random`, `_b`, `_c`, `_d` |
@@ -148,16 +155,17 @@ BC the fast corner, all routed with no DRC or antenna violation):
 | `csr` | `NUM_CORES=2`, `NUM_SLICES=2`, `NUM_WALKERS=8` | 6,122 | 710.4 | 129.6 | 34.8 | 596.6 | 1.4 |
 | `ras` | `NUM_CORES=2`, `NUM_SLICES=2` | 7,781 | 886.3 | 468.6 | 29.9 | 1,057.0 | 0.4 |
 | `adupd` | `NUM_WALKERS=8` | 11,647 | 1,473.3 | 72.2 | 23.5 | 545.8 | 0.3 |
-| `xbar` | `NUM_CORES=2`, `NUM_SLICES=2` | 13,498 | 1,684.3 | 217.9 | 24.0 | 624.6 | 0.8 |
+| `xbar` | `NUM_CORES=2`, `NUM_SLICES=2` | 13,642 | 1,722.7 | 177.2 | 34.0 | 612.4 | 2.7 |
 | `pwc` | 8 entries in each of `S1WC`, `S2WC`, `NTLB` | 27,188 | 3,931.5 | 93.5 | 38.0 | 850.8 | 0.4 |
 | `itlb` | `ENTRIES=8`, `NUM_PORTS=1`, `IS_ITLB=1` | 37,163 | 5,172.7 | 222.5 | 28.5 | 693.4 | 1.8 |
 | `walk` | `NUM_SLICES=2`, `NUM_WALKERS=2` | 40,991 | 5,330.0 | 278.8 | 31.7 | 710.2 | 1.1 |
 
 Each row is measured by `syn/pnr.sh <unit>`, which `make pnr` runs for
-every unit. The rows of `sdn`, `axi`, `csr`, `ras`, `adupd` and `pwc`
-are of this tree's RTL of that unit. The `xbar`, `walk` and `itlb` rows are
-of the release 1.0 RTL of those units, before the answer-only mark and the
-L1's late fill kill, and have not been run again. `l1tlb` (the
+every unit. The rows of `sdn`, `axi`, `adupd`, `pwc` and `xbar` are of
+this tree's RTL of that unit, and the `csr` and `ras` rows of their RTL
+before `CANCEL_COUNT`. The `walk` and `itlb` rows are
+of the release 1.0 RTL of those units, before the answer-only mark, the
+L1's late fill kill and walk cancellation, and have not been run again. `l1tlb` (the
 DTLB with both ports) and `l2slice` have no finished layout, because their
 detailed routes need most or all of this machine's 23 GB (Synthesis and
 layout, section Layout results).
