@@ -1013,3 +1013,146 @@ and row 72 by reasoning about the walk caches during a root move.
        in the known issues.
      - ``top2_s2_root_move`` checks the strict rule for lookups accepted
        after ``inv_done``. No test isolates the window
+
+Review of walk cancellation
+---------------------------
+
+Walk cancellation on a pipeline flush was reviewed in two rounds. Rows 73 to
+76 were shown against the first plan of the feature, in which the
+cancellation travelled through the credited miss request path and a slice
+removed dead waiters without answering them. Rows 77 to 83 were shown
+against the specification and the unit contract of the fixed plan, before
+its RTL was tested at the top level, and each is fixed in the unit contract
+(Unit interfaces, section Cancellation) or in the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 73
+     - Orphaned L1 entry never answered. After a flush a slice removes a
+       waiter from an MSHR that still has live waiters, drops a parked
+       request, or finds that the MSHR already holds its result. Nothing
+       answers the orphaned miss-queue entry, and eight such leaks hold the
+       DTLB's ready low.
+     - high
+     - Every waiter, dead or live, gets exactly one return. A dead waiter,
+       a dead parked request and a dead lookup at S2 get
+       ``STATUS_CANCELLED`` from the slice.
+     - ``top_cancel_merge_cores``, ``top_cancel_park_full``,
+       ``top_cancel_result_cycle`` (each ends with a burst of fresh misses
+       on every port), ``l2slice_cancel_waiter``, ``l2slice_cancel_park``,
+       ``l2slice_cancel_offset``
+   * - 74
+     - Live miss merged into a cancelling MSHR. The refetched load to the
+       same page reaches S3 just after the cancel emptied the MSHR, joins
+       it, and gets ``STATUS_CANCELLED``.
+     - high
+     - An MSHR whose waiters are all dead takes no merge and no fill-window
+       join and counts as an MSHR that does not write, so the new miss takes
+       an MSHR of its own.
+     - ``top_flush_refetch`` (a lookup of the page in each of the 10
+       cycles after the flush), ``l2slice_cancel_refetch``
+   * - 75
+     - Flush misses the lookup in L1 stage 1. A lookup accepted in the
+       cycle before the flush hits and is answered after it, once the core
+       has reused its ID.
+     - high
+     - The flush kills the masked ports' lookups in stage 2 and their
+       replays in stage 1, and keeps their answers out of the response
+       registers.
+     - ``l1_flush_hit``, ``l1_flush_miss``, ``l1_flush_replay``,
+       ``top_flush_offsets``
+   * - 76
+     - 16-cycle stop missed through the request channel. Eight cancels
+       behind round robin in one credited request register and stopped
+       input queues reach the walker hundreds of cycles late.
+     - medium
+     - A registered vector of orphaned entries from each L1 to every slice
+       and of cancelling MSHRs from each slice to the walker, without
+       credits, each held until the answer.
+     - ``top_perf_flush`` (flush to the last address handshake of core 0's
+       tables), ``walk_cancel_all`` (every context cancelled at once),
+       ``top_cancel_result_cycle``, ``top_cancel_ad_pair``
+   * - 77
+     - Cancel in the cycle of a merge. MSHR m holds page P for one waiter
+       of core 0. Core 0 flushes, and in the cycle in which the slice sees
+       the orphan bit, core 1's miss of P merges into m at S3. m cancels on
+       its waiters before the merge and answers core 1 with
+       ``STATUS_CANCELLED``.
+     - high
+     - The cancel is judged on the waiters after the merges and joins of
+       the same cycle, and an MSHR with a live waiter never cancels.
+     - ``top_cancel_merge_cores``, ``l2slice_cancel_refetch`` (a live miss
+       from one cycle before the cancel), the MSHR proof task ``once``
+   * - 78
+     - Cancel of an MSHR that holds its result. m forwards its result one
+       waiter at a time, and the remaining waiters, all of core 0, go dead.
+       The rule then has m raise its cancel bit and wait for a walk result
+       that has already arrived, so m never frees. An MSHR with no waiter
+       left counts as all dead and skips its fill, and one whose fill has
+       already won S0 stops counting as a writer, so a second MSHR writes
+       the page into a second way.
+     - high
+     - An MSHR with no waiter never cancels. One that holds its result
+       cancels without a cancel bit, drops a fill not yet granted S0 and
+       forwards ``STATUS_CANCELLED`` to its dead waiters. A granted fill is
+       written, and the MSHR counts as a writer of the page until the
+       fill's settle window ends.
+     - ``top_cancel_result_cycle``, ``l2slice_cancel_offset``,
+       ``l2slice_cancel_walk``, and the duplicate-way checker
+       in every top-level test
+   * - 79
+     - Join into an entry that is being orphaned. A data 1 lookup of P
+       matches DTLB entry E in stage 1 in the flush cycle, which orphans E
+       by flushing data 0. In the next cycle the lookup joins E on its
+       registered match, E is answered ``STATUS_CANCELLED`` and the data 1
+       lookup is never answered.
+     - medium
+     - Stage 2 masks its stage-1 merge match with the orphan flags, and the
+       orphan decision counts the stage-2 joins of its own cycle.
+     - ``l1_flush_masks``, ``l1_flush_miss``, the L1 checker's
+       ``a_no_orphan_join`` and ``a_orphan_no_waiter``
+   * - 80
+     - A request seen live at S2 and dead at S3 allocates an MSHR whose
+       walk request the walker takes before the MSHR cancels, so the
+       result leaves in cycle 17 after the flush.
+     - low
+     - A miss that is dead at S3 sends no walk request. Its MSHR cancels in
+       the next cycle, before the walk request register loads it.
+     - ``l2slice_cancel_s2`` (the bit rising up to three
+       cycles after arrival), ``l2slice_cancel_withdraw``, ``top_cancel_result_cycle``
+   * - 81
+     - ``CANCEL_COUNT`` cannot be checked from the ports. Withdrawn walk
+       requests are not counted, and which walks are withdrawn depends on
+       timing inside the block.
+     - low
+     - The interface specification counts the walks that the cancellation
+       reaches at the walker, and bounds the rise for one flush by the walks
+       that serve only its lookups.
+     - ``top_cancel_park_full`` (lower and upper bounds),
+       ``top_perf_flush``, ``csr_cancel_count``
+   * - 82
+     - A poisoned read or an update failure that reaches a walk in the cycle
+       of its cancel raises a RAS class, against the rule that a cancelled
+       walk raises none.
+     - low
+     - The interface specification (section Where requests meet) lets
+       such a walk end with the error and its class, uncounted in
+       ``CANCEL_COUNT``, or cancelled with no class.
+     - no test aligns an error with the cancel (Known issues)
+   * - 83
+     - An orphaned entry freed without sending its request lowers
+       ``mreq_valid`` before ``mreq_ready``, which the L1 to crossbar
+       contract does not allow.
+     - low
+     - Only an entry whose request is not yet presented on ``mreq`` is
+       freed without sending. A presented request stays until accepted.
+     - ``l1_flush_masks`` (orphans held behind a slow ``mreq``) with the
+       L1 checker's ``a_mreq_hold``, which the L1 unit tests and the
+       two-core top-level build bind
