@@ -237,7 +237,15 @@ A feature whose row names no cover point is checked by its tests alone.
        ``top2_flush_offsets``, ``top_flush_refetch``, ``top2_flush_refetch``,
        ``top_flush_masks``, ``top2_flush_masks``, ``top_random_flush``,
        ``top2_random_flush`` (see Walk cancellation)
-     -
+     - ``c_flush_kill_s2``, ``c_flush_replay``, ``c_flush_slot_*``
+   * - Every waiter of a cancelled miss is answered once, a cancelled walk
+       stops within 16 cycles, writes no entry and sets no bit beyond its
+       queued pairs, and a live miss never joins it
+     - ``top_cancel_*``, ``top2_cancel_*``, ``top_perf_flush``, the unit
+       tests of Walk cancellation, ``pst_l2_cancel_sva`` and
+       ``pst_walk_once_sva`` in every top-level test, and the proof tasks of
+       ``formal/mshr`` and ``formal/walk``
+     - ``c_cancel_*``
    * - No L1, L2 or walk-cache write from an answer-only request
      - ``a_l1_no_marked_write`` of ``pst_l1tlb_sva``,
        ``a_l2_no_marked_write`` of ``pst_l2_mark_sva`` and
@@ -903,6 +911,88 @@ check when a cancelled walk stopped reading.
        cancelled, leaving too few for the error-page check. The test prints
        the flushes and cancelled lookups and fails when either count is
        zero.
+   * - ``top_cancel_merge_cores``, ``top2_cancel_merge_cores``
+     - Misses of one page from two cores in one context, with the flushing
+       core's miss first or second, 1 or 24 cycles apart, flushed 3 or 60
+       cycles later on each of the three ports. The flushed lookup must be
+       cancelled and the other core's lookup answered as the model allows.
+       The page must then be answered again on the flushed port, and a
+       burst of fresh misses on every port of both cores must be answered.
+   * - ``top_cancel_park_full``, ``top2_cancel_park_full``
+     - The eight MSHRs of one slice are kept busy on 300-cycle memory,
+       further misses of the same slice are parked behind them, and either
+       parked misses or MSHR holders are flushed. Every lookup that is not
+       cancelled must be answered and the cancelled pages answered later.
+       ``CANCEL_COUNT`` must rise by at least the flushed MSHR holders and
+       by no more than the cancelled lookups, and a burst of fresh misses on
+       every port must be answered.
+   * - ``top_cancel_result_cycle``, ``top2_cancel_result_cycle``
+     - One flush per trial, from 9 cycles before to 13 cycles after the
+       response to the walk's last read, failing unless every offset from
+       -6 to 12 is reached, so that one trial meets the MSHR's result
+       cycle. A cancelled walk must hand no access to the bus after cycle
+       16. When the flush comes no later than that response, the next
+       lookup of the page must read its guest leaf again.
+   * - ``top_cancel_ad_pair``
+     - A store walk that makes three exclusive pairs (access flag, A, D) is
+       flushed at every second cycle across them. No access of a cancelled
+       walk may reach the bus after cycle 16, and the bits in memory must
+       match the exclusive writes answered EXOKAY, in the order access flag,
+       A, D. The sweep must flush at least once while an exclusive read is
+       open, after a read is answered but before its write, and while a
+       write's response is open.
+   * - ``top_cancel_timeout``, ``top2_cancel_timeout``
+     - A flush swept across the expiry of a 300-cycle walk timeout on a
+       stalled guest leaf. A walk that answers must raise ``COUNT4`` alone,
+       a cancelled one exactly one of ``COUNT4`` and ``CANCEL_COUNT``, and
+       ``IRQ_STATUS`` bit 4 must follow ``COUNT4``.
+   * - ``top_perf_flush``
+     - The walk-throughput load of ``top_perf_walk`` on every core but core
+       0, whose tables lie in a physical range of their own. Core 0 misses
+       on every port and is flushed 24 times while its table reads are in
+       flight. The test prints ``PERF flush stop``, the cycles from each
+       flush to the last address handshake in core 0's range, and fails
+       above 16. ``CANCEL_COUNT`` must be non-zero and no more than the
+       cancelled lookups, and a burst of fresh misses on core 0 must be
+       answered.
+
+The units have tests of their own for cancellation. Their guides give the
+details (L1 TLB, Crossbar and L2 slices, Walker, section Verification).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Tests
+     - Stimulus and checks
+   * - ``l1_flush_hit``, ``l1_flush_miss``, ``l1_flush_replay``,
+       ``l1_flush_kill``, ``l1_flush_masks``, ``l1_flush_random`` and their
+       ``_itlb`` forms
+     - A flush at every cycle offset from a hit, a miss across its notice
+       and fill, and a replay, with the ID reused in the flush cycle and the
+       next, flushes in the notice, fill and late fill kill cycles, masks and
+       random traffic. The orphan vector's rise and fall and the freeing of
+       an orphaned entry on its answer are checked cycle by cycle.
+   * - ``l2slice_cancel_s2``, ``l2slice_cancel_waiter``,
+       ``l2slice_cancel_withdraw``, ``l2slice_cancel_walk``,
+       ``l2slice_cancel_park``, ``l2slice_cancel_offset``,
+       ``l2slice_cancel_refetch``, ``l2slice_cancel_random``
+     - Dead lookups at S2, dead waiters beside live ones and after a fault
+       of another class, a withdrawn walk request, a cancelled walk answered
+       with every kind of result, a full park queue with dead entries, the
+       orphan bit reaching the slice around the walk result, and a live miss
+       of the key in each of the 10 cycles around a cancel.
+   * - ``walk_cancel_phases``, ``walk_cancel_cross``, ``walk_cancel_timeout``,
+       ``walk_cancel_all``, ``walk_cancel_orphan``, ``walk2_cancel_phases``,
+       ``walk2_cancel_all``
+     - A cancel in every phase of a walk context, a cancel crossing the
+       result, a cancel with a timeout expiry, every context cancelled at
+       once (``PERF walk_cancel_stop_cycles``, target 13) and a cancel with
+       the read port stalled.
+   * - ``csr_cancel_count``, ``csr_cancel_count_2c``, ``ras_*``
+     - ``CANCEL_COUNT`` counting, saturation and the subtract on write with
+       walker pulses from 4 cycles before to 4 after the write, with no
+       interrupt and no log entry.
 
 Seed sweeps
 -----------
@@ -1054,6 +1144,29 @@ Cover points
      - The error interrupt rises.
    * - ``c_reset_mid_traffic``
      - Reset is asserted while a lookup or an invalidation is outstanding.
+   * - ``c_flush_kill_s2``, ``c_flush_replay``
+     - A flush kills a lookup in L1 stage 2, or a replay.
+   * - ``c_flush_slot_wait``, ``c_flush_slot_answer``,
+       ``c_flush_slot_replay``, ``c_flush_slot_in_flight``,
+       ``c_flush_slot_sent``
+     - A flush frees a pending slot in that state.
+   * - ``c_cancel_merge_cores``
+     - A flush cancels a lookup whose miss is merged with a lookup of
+       another core.
+   * - ``c_cancel_park_full``
+     - A flush arrives while a slice's park queue is full.
+   * - ``c_cancel_orphan_at_result``
+     - An orphan bit reaches a slice in the cycle its MSHR takes the walk
+       result.
+   * - ``c_cancel_live_miss_s3``
+     - A live miss reaches S3 with the key of a cancelling MSHR.
+   * - ``c_cancel_withdraw``
+     - A slice withdraws a walk request.
+   * - ``c_cancel_walk_update_wait``, ``c_cancel_walk_expired``
+     - A cancel reaches a walk context that waits for an update, or one that
+       has expired.
+   * - ``c_cancel_walk_result``
+     - A cancel crosses a walk result.
    * - ``c_lookup_after_reset``, ``c_inv_after_reset``
      - A lookup or an invalidation is accepted at the end of the first cycle
        after reset ends, which is the second rising edge of ``clk`` with
