@@ -386,8 +386,26 @@ Walk cancellation
 - Cancelled reads keep their AXI IDs until their late responses return, so
   a burst of flushes during slow memory leaves fewer IDs for other walks.
   The walk-throughput target is measured without flushes.
-- ``rtl/pst_l1tlb.v`` is 802 lines, past the guide of about 600 lines for
-  one module, and has not been split.
+- ``rtl/pst_l1tlb.v`` (802 lines) and ``rtl/pst_l2_mshr.v`` (821 lines) are
+  past the guide of about 600 lines for one module, and have not been split.
+  The park queue could leave the MSHR file as a module of its own.
+- The MSHR answer-bound proof (``formal/mshr`` task ``bound``) ties the
+  orphan bits low, so the MSHR's life with cancellation is checked in
+  simulation only (``pst_l2_mshr_sva``). The slice's dead answer at S2 and
+  its dead replay are modelled in the MSHR proof harness, not proved on
+  ``pst_l2slice``.
+- Only a dead head of the park queue leaves at once. Dead entries behind a
+  live head, and dead requests in the input queue, are answered within the
+  ordinary bounds, and their orphaned L1 entries stay busy until then.
+- An MSHR that holds a translation and whose remaining waiters are all dead
+  drops its pending L2 fill, even when a live waiter was already answered
+  with that translation, so the next miss of the page walks again.
+- ``top_flush_offsets`` skips its check of no access after cycle 16 when the
+  reused ID's page has left the L1, and its walk, replay and full-queue
+  sweeps take every third offset between cycle 40 and the last ten cycles.
+- The merge of two cores' misses is allowed but not required by the
+  interface specification, so ``top_cancel_merge_cores`` bounds
+  ``CANCEL_COUNT`` from above only.
 
 Verification
 ~~~~~~~~~~~~
