@@ -9,10 +9,10 @@ Check results
 -------------
 
 The rows marked "this tree" come from one ``.ci/run`` of a clean clone of
-commit 63f64c5 with an empty HOME on the machine's eight cores, beside one
-small mutation run, and from the runs named in the row. Later commits change
-the equivalence miter of mutation row 28 and documents only. The rows marked
-"release 1.0" were not run again.
+the tree with walk cancellation (commit ace3aa9) with an empty HOME on the
+machine's eight cores, beside one run of mutation rows 90 to 105. Later
+commits change documents, the test plan and the mutation table only. The
+rows marked "release 1.0" or "earlier tree" were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -22,52 +22,49 @@ the equivalence miter of mutation row 28 and documents only. The rows marked
      - result
      - command
    * - lint, both builds
-     - this tree: clean (waivers with reasons), 890 s wall, 0.9 processor-minutes
+     - this tree: clean (waivers with reasons), 977 s wall, 0.9 processor-minutes
      - ``make lint``
    * - tests
-     - this tree: 200 tests, 199 pass and ``top2_random_dupway`` fails as listed in ``dv/known_failures.txt`` (1,880 s wall, 102.3 processor-minutes, built with coverage). Before the stale-fill checker learned the L1's late fill kill, ``top_sat_pcid``, ``top2_random``, ``top2_s2_root_move`` and ``top2_s2_root_move_clear`` failed on that checker in a run of commit c0bc2a3
+     - this tree: 248 tests, 247 pass and ``top2_random_dupway`` fails as listed in ``dv/known_failures.txt`` (2,548 s wall, 105.3 processor-minutes, built with coverage)
      - ``make test``
    * - elaboration, both builds
-     - this tree: no latch, loop, undriven or multiply driven net; 198 registers without asynchronous reset, each waived with its reason in ``rtl/reset_waivers.txt``, none holding control state (1,131 s wall, 2.9 processor-minutes)
+     - this tree: no latch, loop, undriven or multiply driven net, every register without asynchronous reset waived in ``rtl/reset_waivers.txt`` (1,579 s wall, 2.7 processor-minutes)
      - ``make elab``
    * - proofs
-     - this tree: all seven proof files pass (1,190 s wall, 13.8 processor-minutes), each task in its own SymbiYosys process: ``formal/sdn`` (shootdown, abc pdr), ``formal/nostale`` (no stale fill, abc pdr), ``formal/xbar`` (delivery, credits, fairness, return order and records, unbounded, with the crossed bit free), ``formal/walk`` and ``formal/walk`` two-slice (no result without a request, at most one result and the answer bound, no walk-cache fill from and no walk-cache hit used by a marked walk, all unbounded by k-induction at a walk limit of 16) and ``formal/mshr`` (ownership, single answers, own page and MSHR answer bound, unbounded)
+     - this tree: all seven proof files pass (1,693 s wall, 19.1 processor-minutes), each task in its own SymbiYosys process, including the walker's cancel tasks and the MSHR proof of one return per request with cancellation (task ``once``)
      - ``make formal``
    * - line, branch and expression coverage of the RTL
-     - this tree: 99.7 % lines, 99.2 % branches, 98.6 % expressions, 65 of 65 cover points hit
+     - this tree: 99.7 % lines, 99.3 % branches, 98.7 % expressions, 80 of 80 cover points hit
      - ``make coverage``
    * - mutation table in CI, rows 1 to 30, the drawn rows (deliberate test bugs)
-     - this tree: 28 killed and row 16 proved equivalent by ``dv/eqy/row16.eqy``. Row 28's proof ``dv/eqy/row28.sby`` failed, because its miter left the crossbar's new broadcast input undriven, so the target failed (1,066 s wall, 94.0 processor-minutes). With the input driven, ``scripts/mutants.py run --rows 28`` proves row 28 equivalent again. The whole target has not been run again since
+     - this tree: 28 killed and 2 proved equivalent (1,678 s wall, 120.3 processor-minutes)
      - ``make mutants``
-   * - the placed mutation rows on the answer-only mark, 78 to 87
-     - this tree: 9 killed by their tests (``l1_mark_send``, ``l2slice_mark``, ``walk_mark_accept``, ``walk_mark_nocache``, ``xbar_crossed``); row 79 survived ``l1_mark_slots`` and is waived in ``dv/mutants_survivors.txt`` with its reason. ``scripts/mutants.py run --rows 78-87 --jobs 2``
+   * - the placed mutation rows on walk cancellation, 90 to 105 (deliberate test bugs)
+     - this tree: 14 killed. Row 91 (the flush kill of a replay in L1 stage 1 dropped) survives ``l1_flush_hit``, which flushes no replay, and row 101 (the walker's error event raised on every result) survives ``walk_cancel_timeout``. Neither is waived, and neither has been run against another test. ``scripts/mutants.py run --rows 90-105 --jobs 3``
      - ``make mutants-all`` (outside CI)
-   * - the other placed mutation rows, 31 to 77 and 88 to 89
-     - release 1.0 for rows 31 to 77 (45 killed, row 57 proved equivalent by ``dv/eqy/row57.eqy``). Rows 40 and 45 left the table, because the answer-only mark changed their lines, and rows 88 and 89 were placed on the new lines. The whole table has not been run as one ``make mutants-all``
+   * - the placed mutation rows 31 to 89
+     - earlier trees (rows 78 to 87 on the answer-only mark, 31 to 77 on release 1.0). The whole table has not been run as one ``make mutants-all``
      - ``make mutants-all`` (outside CI)
    * - CI wall time
-     - this tree: 31.4 minutes (1,886 s) and 214 processor-minutes on eight cores, beside one small mutation run, with the mutants target failing as above. The two-core time was not measured on this tree. At 214 processor-minutes it would miss the 80-minute target on two cores, and it may miss the 120-minute limit. Release 1.0 took 37.4 minutes and 74.5 processor-minutes on an idle two-core machine
+     - this tree: 42.5 minutes (2,553 s) and 248.4 processor-minutes on eight cores, beside a mutation run of 81.5 processor-minutes. The two-core time was not measured on this tree. At 248 processor-minutes it would miss the 80-minute target on two cores and the 120-minute limit. Release 1.0 took 37.4 minutes and 74.5 processor-minutes on an idle two-core machine
      - ``.ci/run``
    * - slow-corner timing of the two-core build, unplaced
-     - release 1.0: 879,642 cells; setup met, worst slack 230.0 ps, no endpoint under the 222 ps margin; worst path between units 555.5 ps. Not run on this tree
+     - release 1.0: 879,642 cells; setup met, worst slack 230.0 ps. Not run on this tree
      - ``make synth`` (outside CI), see Synthesis and layout, section Two-core build
    * - slow-corner timing, unplaced, every unit at layout size
-     - every unit met the 222 ps margin on earlier RTL; the least was ``pst_pwc`` with 226.7 ps. Not rerun on this tree
+     - every unit met the 222 ps margin on earlier RTL. Not rerun on this tree
      - ``syn/synth.sh <unit>``, see Synthesis and layout, section Results
    * - layout, unit by unit at reduced sizes
-     - ``sdn``, ``axi``, ``csr``, ``ras``, ``adupd`` and ``pwc`` pass at both corners on this tree's RTL of each unit, ``xbar``, ``itlb`` and ``walk`` on their release 1.0 RTL (README table). ``l1tlb`` has no finished layout: on the L1 RTL with the late fill kill but before the mark, it reached global routing with 60,611 cells, 8,056.3 um2, 39.9 ps setup and 5.2 ps hold slack at WC, and its detailed route with two threads was killed by the kernel at 13.3 GB after 44 minutes, in its first iteration, while the tests of the mark ran beside it. ``l2slice`` stopped after global routing in release 1.0
+     - ``sdn``, ``axi``, ``adupd``, ``pwc`` and ``xbar`` pass at both corners on this tree's RTL of each unit, ``csr`` and ``ras`` on their RTL before ``CANCEL_COUNT``, ``itlb`` and ``walk`` on their release 1.0 RTL (README table). ``l1tlb`` and ``l2slice`` have no finished layout (below)
      - ``syn/pnr.sh <unit>`` (``make pnr``)
-   * - reset of the netlist from X in Icarus
-     - release 1.0: passed, 2,665 checks on the two-core netlist of 673,753 cells. Not run on this tree
-     - ``make netlist-reset`` (outside CI)
-   * - two-core smoke test on the netlist
-     - release 1.0: passed, 10 lookups answered and checked by the model. Not run on this tree
-     - ``make netlist-test`` (outside CI)
+   * - reset of the netlist from X in Icarus, two-core netlist smoke test
+     - release 1.0: passed. Not run on this tree
+     - ``make netlist-reset``, ``make netlist-test`` (outside CI)
    * - protocol models
-     - release 1.0: 34 of 34 configurations give their expected result. The models do not include the answer-only mark. Not run on this tree
+     - release 1.0: 34 of 34 configurations give their expected result. The models include neither the answer-only mark nor walk cancellation
      - ``make model`` (outside CI)
    * - seed sweeps of the top-level random and race tests
-     - 1,103 runs on seeds from 3001 and 576 runs on seeds from 7001 pass, on RTL before the no-fill rule on the L2 tag (Test plan, section Seed sweeps). Not run on this tree
+     - earlier tree only (Test plan, section Seed sweeps)
      - ``scripts/seed_sweep.sh`` (outside CI)
 
 Known issues
@@ -410,9 +407,9 @@ Walk cancellation
 Verification
 ~~~~~~~~~~~~
 
-- The two-core CI run of this tree took 127.9 minutes, over the
-  80-minute target, the 120-minute limit and the requirements' half-hour
-  aim. Its 161 processor-minutes alone would fill two cores for
+- The last two-core CI run, of the tree before walk cancellation, took
+  127.9 minutes beside a layout, over the 80-minute target, the 120-minute
+  limit and the requirements' half-hour aim. Its 161 processor-minutes alone would fill two cores for
   about 81 minutes, and most of them go to the coverage-instrumented test
   builds, the mutation rows with their baselines and equivalence proofs,
   and the proofs. The rest of the wall time was cores waiting: a layout and
